@@ -996,40 +996,65 @@ and puts the completion through the same pipeline slot, so it keeps its order.
   The completion comes in the order of the discard among the transmit events, which for
   frames of different classes is not the host order of the requests: the host matches
   completions to requests by ID.
-* Code 2, not built: a requesting frame that starts on the line and ends in error (a
-  cut-through underrun, a host error after it opened, the ``err`` of its ``eof`` beat,
-  sent as /E/ with a bad FCS) is to give one completion, with its time and code 2 (the
-  time fields are kept: the SFD left). Today its completion carries the time and code 0
-  (one completion per request still holds); the code needs the completion held until
-  the frame's end beat, one frame per MAC context, which changes the completion order
-  to the order of frame ends.
+* Codes 2 and 5: a completion held to the frame's end. The time-stamp unit keeps, per
+  MAC context (express: EXPRESS frames; preemptable: START and CONT mPackets), the
+  completion of the requesting frame whose start-of-frame event has passed (its time and
+  status computed as before) and writes it into the completion FIFO only at that
+  context's final end event, with code 0, 2 or 5; the time fields are kept for codes 2
+  and 5 (the SFD left). Code 2: the frame ended on the line with /E/ or a bad FCS (a
+  cut-through underrun, a host error after it opened, the ``err`` of its ``eof`` beat).
+  Code 5: a preempted frame whose continuation fragment the framer discards (a CONT that
+  would start during link fault signalling); the framer raises the final end event of the
+  preemptable context for it in the cycle it discards the continuation's first beat.
+  Completions so come in the order of the frames' ends, error events (codes 1, 3) in their
+  own turn as before; a held completion never waits longer than its frame, so the host
+  still never waits for one that will not come.
+* New framer outputs (core, registered, one cycle): ``evt_tx_end_o`` (a frame or mPacket
+  has ended: its /T/ or /E/ word is on ``xgmii_txd_o``, or its continuation was
+  discarded), ``tx_end_psel_o`` (preemptable context), ``tx_end_final_o`` (the frame's
+  last mPacket: EXPRESS, or a START or CONT that closes the frame; a START or CONT that
+  is continued is not final), ``tx_end_err_o`` (code 2), ``tx_end_lost_o`` (code 5). New
+  time-stamp unit inputs ``evt_tx_end_i``, ``tx_end_psel_i``, ``tx_end_final_i``,
+  ``tx_end_err_i``, ``tx_end_lost_i``. Contract (``vg_tsu_top``'s checker): per context, at
+  most one start-of-frame event between two final end events, and an end event never in
+  the cycle of a start-of-frame event of the same context; an end event may come before
+  the held completion's time is computed (a short frame), and the unit then writes it when
+  the time is ready.
 * Code 4 cannot occur: the framer sends the SFD with a frame's first beat, before any
   beat with ``err`` can reach it, and a frame the queue manager aborts before it opened is
   a discard (code 1). A frame aborted after its SFD left is code 2.
-* Code 5, not built: a preempted frame whose continuation fragment starts during a link
-  fault is discarded by the framer (its START fragment had left, with its completion and
-  code 0); the MAC merge itself never drops a preempted frame's continuation. Giving it
-  code 5 needs the same hold to the frame's end as code 2.
 
 One-step Sync for Layer-2 PTP: with PTP_CTRL.ONESTEP_EN (the per-frame rule below; no
-TUSER bit) the framer treats an EXPRESS frame as a one-step Sync when its EtherType (after
-at most one 802.1Q tag) is 0x88F7 (IEEE 1588-2008, Annex F "Transport of PTP over IEEE
-802.3 /Ethernet"), messageType (the low nibble of PTP header octet 0) is 0 (Sync) and
-twoStepFlag (bit 1 of flagField octet 0, PTP octet 6) is 0. A one-step clock's Sync
-carries its own egress time (IEEE 1588-2008, clause 9.5 "Message processing semantics"
-and clause 13.6 "Sync and Delay_Req messages": originTimestamp plus correctionField is the
-time the message timestamp point left): the framer writes the TX timestamp above into
-originTimestamp, PTP octets 34..43 (secondsField 48 bits, then nanosecondsField 32 bits,
-most significant octet first: frame octets 48..57 untagged, 52..61 tagged), and the CRC
-stage after it computes the FCS over the new octets. The octets read are frame octets 12,
-13 (and 16, 17 with a tag), the PTP octets 0 and 6; correctionField is not changed, so the
-time's fraction of a nanosecond (0 to 1 ns) is dropped. Where the data comes from in time:
-the time-stamp unit gives the egress time of every start-of-frame event on
-``tx_time_valid_o``, ``tx_time_sec_o[47:0]``, ``tx_time_ns_o[29:0]`` 3 cycles after
-``evt_sfd_o``; the framer (new inputs ``cfg_onestep_en_i``, ``tx_time_valid_i``,
-``tx_time_sec_i``, ``tx_time_ns_i``) holds it and rewrites the octets in its s1 stage,
-which beat 6 reaches 4 (lane 4) or 5 (lane 0) cycles after the event, so no pipeline
-stage is added to the latency budget. Fragmented (START/CONT) frames are not rewritten.
+TUSER bit) the framer treats a frame (EXPRESS, or the first mPacket of a preemptable frame)
+as a one-step Sync when its EtherType (after at most one 802.1Q tag) is 0x88F7 (IEEE
+1588-2008, Annex F "Transport of PTP over IEEE 802.3 /Ethernet"), messageType (the low
+nibble of PTP header octet 0) is 0 (Sync) and twoStepFlag (bit 1 of flagField octet 0, PTP
+octet 6) is 0. A one-step clock's Sync carries its own egress time (IEEE 1588-2008, clause
+9.5 "Message processing semantics" and clause 13.6 "Sync and Delay_Req messages":
+originTimestamp plus correctionField is the time the message timestamp point left). The
+framer writes:
+
+* originTimestamp, PTP octets 34..43 (secondsField 48 bits, then nanosecondsField 32 bits,
+  most significant octet first; frame octets 48..57 untagged, 52..61 tagged): the egress
+  time's seconds and whole nanoseconds;
+* correctionField, PTP octets 8..15 (frame octets 22..29 untagged, 26..33 tagged; a signed
+  64-bit count of 2^-16 ns, IEEE 1588-2008 clause 13.3.2.7 "correctionField"): the value
+  the host wrote plus the egress time's fraction of a nanosecond in 2^-16 ns (the top 16
+  bits of the clock's binary fraction), so that no part of the egress time is dropped.
+
+The octets read are frame octets 12, 13 (and 16, 17 with a tag), the PTP octets 0 and 6,
+and correctionField; the CRC stage after the rewrite computes the FCS (or the mCRC of the
+first mPacket and the final FCS) over the new octets. Where the data comes from in time:
+correctionField's first octets reach the rewrite stage in beat 2, before the time of the
+start-of-frame event at the framer's output would be known, so the framer raises an early
+start event at its slot decision, ``evt_sof_o`` with ``sof_off4_o`` (the s1 preamble slot,
+2 or 3 cycles before ``evt_sfd_o``); the time-stamp unit (``evt_sof_i``, ``sof_off4_i``)
+returns that frame's egress time, the same sum as the two-step completion, on
+``tx_time_valid_o``, ``tx_time_sec_o[47:0]``, ``tx_time_ns_o[29:0]``,
+``tx_time_frac_o[15:0]`` a fixed number of cycles later, in time for the rewrite; the
+two-step completion of the frame carries the same time. The unit page of the framer gives
+the stage that adds the fraction (its carry runs from correctionField's last octet back to
+its first) and the pipeline stage this costs; the latency budget above counts it.
 
 Registers added
 ---------------
@@ -1376,8 +1401,28 @@ this section was corrected where the first text could not hold, as noted.
   ``vg_sync_bit``; the RX MAC is clocked 5 to 6 cycles after the /S/ word enters the
   adapter, which delivers it 19 or more cycles after) for units 4, 5 and 6; link fault
   signalling (``rs_tx_rf`` or ``rs_tx_idle``) for unit 3; the quiesce stop not yet reported
-  or released (unit 0); a register access from its request to its response (every
-  unit). Status ``PWR_STATUS.GATED``.
+  or released (unit 0); a register access from its request to its response: a write
+  wakes every unit (a configuration change or a command pulse must reach the unit), a read
+  only the statistics unit and only in the ``STAT_*`` window (its data comes from the
+  unit's RAM); every other read is answered by the register file and the never-gated
+  units, so ``PWR_STATUS.GATED`` reads the gates as they are. The decoder gives the units
+  an access wakes as ``reg_wake_units_i[6:0]`` with ``reg_req_i``. Status
+  ``PWR_STATUS.GATED``.
+* Gating with a running schedule: the selector reports ``sts_sched_idle_o`` (every
+  condition of ``sts_idle_o`` holds except that a schedule is operational: no class
+  queued, no change pending, every credit zero) and ``sts_wake_sec_o[47:0]``,
+  ``sts_wake_ns_o[29:0]`` (registered: the PTP time by which it must be clocked again,
+  the start of its next gate control entry less its preparation time). The power unit's
+  schedule wake (never gated) compares the PTP time with it every cycle and treats the
+  selector as idle while ``sts_sched_idle_o`` holds and the time is before the wake time;
+  the wake time reached, a PTP time step (``ptp_step_o``) or any other wake source opens
+  the selector's gate (and so those of the units that depend on it) in time for the
+  entry. The MAC merge and the framer gate as they go idle behind it. A quiesce request
+  with a schedule running is so accepted instead of denied at ``PWR_QSC_LIMIT``.
+* The rate adapter's idle-column events for the statistics unit pass a two-cycle delay
+  in the power unit (``vg_pwr_ctl``: ``evt_ra_idle_ins_i[1:0]``, ``evt_ra_idle_del_i[1:0]``
+  in, the same events two cycles later on ``evt_ra_idle_ins_o``, ``evt_ra_idle_del_o``), which wakes the
+  statistics unit in the first of them, so no event reaches a closed gate.
 * Quiesce sequencer ``vg_pwr_qsc``: ``pwr_quiesce_req_i`` (host domain, through
   ``vg_sync_bit``) starts: ``qsc_stop_o`` (level) to the TX queue manager, which stops
   accepting host frames at the next frame boundary (``s_axis_tx_tready_o`` low after the
@@ -1389,8 +1434,12 @@ this section was corrected where the first text could not hold, as noted.
   stop is reported and every gate is closed, ``pwr_quiesce_accept_o`` rises (host domain).
   With ``QSC_DRAIN`` = 0 and a host that ends its frame in progress at line rate, the
   accept comes within one maximum frame time plus 100 core cycles of the request (the
-  specification's target), provided the receive side is idle: received frames must
-  reach the host first (the classifier is idle only with its buffer empty). Deny
+  specification's target), with frames arriving on the receive side too: a received
+  frame in progress (and a preemptable frame in reassembly) is finished into the RX buffer
+  and kept there with ``QSC_DRAIN`` = 0 (``qsc_hold_o`` to the classifier too, which then
+  starts no new frame to the host and is idle with frames stored; a frame already
+  started to the host is finished), delivered after the wake; with ``QSC_DRAIN`` = 1 the
+  RX buffer is emptied to the host first. Deny
   (``pwr_quiesce_deny_o``, reason in ``PWR_STATUS.DENY_REASON``): quiesce not enabled
   (``PWR_CTRL.QUIESCE_EN`` = 0); with ``QSC_DRAIN`` = 1, a class paused by flow control
   holds queued frames; or no accept within ``PWR_QSC_LIMIT`` core cycles
