@@ -1420,9 +1420,10 @@ this section was corrected where the first text could not hold, as noted.
   entry. The MAC merge and the framer gate as they go idle behind it. A quiesce request
   with a schedule running is so accepted instead of denied at ``PWR_QSC_LIMIT``.
 * The rate adapter's idle-column events for the statistics unit pass a two-cycle delay
-  in the power unit (``vg_pwr_ctl``: ``evt_ra_idle_ins_i[1:0]``, ``evt_ra_idle_del_i[1:0]``
-  in, the same events two cycles later on ``evt_ra_idle_ins_o``, ``evt_ra_idle_del_o``), which wakes the
-  statistics unit in the first of them, so no event reaches a closed gate.
+  in the power unit (``vg_pwr_ctl``: ``evt_ra_idle_ins_i[1:0]``,
+  ``evt_ra_idle_del_i[1:0]`` in, the same events two cycles later on
+  ``evt_ra_idle_ins_o``, ``evt_ra_idle_del_o``), which wakes the statistics unit in the
+  first of them, so no event reaches a closed gate.
 * Quiesce sequencer ``vg_pwr_qsc``: ``pwr_quiesce_req_i`` (host domain, through
   ``vg_sync_bit``) starts: ``qsc_stop_o`` (level) to the TX queue manager, which stops
   accepting host frames at the next frame boundary (``s_axis_tx_tready_o`` low after the
