@@ -2,22 +2,21 @@
 `timescale 1ns / 1ps
 `default_nettype none
 // vg_rxmac_emit: CRC check, end-of-mPacket placement, CRC strip and output register.
-// Function: the CRC-32 runs over every octet of the s3 words (FCS or mCRC included); the
-// first word of an SMD-C mPacket continues from the state saved at the end of the fragment
-// before (the state before its mCRC, ~(mCRC ^ VG_MCRC_XOR), taken from the received mCRC
-// octets), every other mPacket starts from VG_CRC32_INIT. A full word waits in the hold
-// register (s4) until the next word shows whether it is the last beat: the next word may
-// end the frame without octets (/T/ on lane 0), or, with the FCS stripped, carry only FCS
-// octets (the held beat then becomes the eof beat and loses the first FCS octets). Beats
-// then pass the emit register (s5), whose outputs go to vg_rxmac_merge with the CRC result,
-// computed in that cycle from the CRC state: FCS good (state VG_CRC32_RESIDUE after the
-// last octet) or mCRC good (the residue of an mCRC). The last 4 octets of every
-// preemptable, verify or respond mPacket are always removed (an mCRC, or an FCS that
-// vg_rxmac_merge puts back) and leave on rx_tail_o. A frame of at most 4 octets keeps them
-// even with the strip. An mPacket ending without any octet delivers no beat and is reported
-// on zero_o.
-// Latency: 2 cycles, s3 word to rx_*_o (the s5 register; the CRC results are combinational
-// from the CRC state); beats of an mPacket leave on consecutive cycles.
+// Function: the CRC-32 runs over every octet of the s3 words (FCS or mCRC included); an
+// SMD-C mPacket continues from the state before the last fragment's mCRC, ~(mCRC ^
+// VG_MCRC_XOR), every other mPacket starts from VG_CRC32_INIT. A full word waits in the
+// hold register (s4) until the next word shows whether it is the last beat (the next word
+// may end the frame with no octet or, stripped, with FCS octets only). Beats then pass the
+// emit register (s5) to vg_rxmac_merge with the CRC results of that cycle: FCS good or mCRC
+// good (their residues). The last 4 octets of every preemptable, verify or respond mPacket
+// are removed (an mCRC, or an FCS the merge puts back) and leave on rx_tail_o. A frame cut
+// at the maximum keeps every octet up to the cut (its FCS is beyond it); its eof beat waits
+// in the hold register until the frame's end on the line, so its FCS result covers every
+// octet received; the octets beyond the cut leave on ovs_ext_o. An mPacket without any
+// octet, and an express frame of at most 4 octets with the strip, deliver no beat (zero_o).
+// Latency: 2 cycles, s3 word to rx_*_o (the CRC results are combinational from the CRC
+// state); beats of an mPacket leave on consecutive cycles, except the eof beat of a cut
+// frame, which leaves 2 cycles after the frame's end word.
 // Handshake: none; no back-pressure.
 // Clock domain: clk_i (core). Reset: asynchronous, active low; output valid and frame flags
 // clear; data, length and status registers are not reset.
@@ -35,6 +34,10 @@ module vg_rxmac_emit (
     input  wire        w_strip_i,
     input  wire        w_phy_i,
     input  wire        w_ovs_i,
+    input  wire        w_crc_vld_i,
+    input  wire [ 3:0] w_crc_bytes_i,
+    input  wire        w_end_i,
+    input  wire [13:0] w_ext_len_i,
     input  wire        w_vlan_i,
     input  wire [ 2:0] w_kind_i,
     input  wire [ 1:0] w_fnum_i,
@@ -50,13 +53,18 @@ module vg_rxmac_emit (
     // mPacket sideband (s5): {verify shape on eof, frag, fnum, kind}, CRC results on eof
     output wire [ 7:0] rx_mp_o,
     output wire        rx_mcrc_ok_o,
-    output wire [31:0] rx_tail_o,     // on eof: the last 4 octets received, octet 0 in [7:0]
+    output wire [31:0] rx_tail_o,      // on eof: the last 4 octets received, octet 0 in [7:0]
     // a preemptable start beat leaves rx_*_o in the next cycle
     output wire        nxt_start_o,
     // mPacket that ended without an octet: one-cycle event, its status and sideband
     output wire        zero_o,
     output wire [ 7:0] zero_stat_o,
-    output wire [ 7:0] zero_mp_o
+    output wire [ 7:0] zero_mp_o,
+    output wire [13:0] zero_len_o,     // with zero_o: octets received (strip: up to 4)
+    output wire        zero_fcs_ok_o,  // with zero_o: those octets end with a good FCS
+    // octets beyond the cut of the last frame cut at the maximum (saturating), valid from
+    // its eof beat until the next cut frame's line end
+    output wire [13:0] ovs_ext_o
 );
 
   `include "vg_mac.vh"
@@ -108,21 +116,26 @@ module vg_rxmac_emit (
   vg_crc32_d64_next u_crc (
       .state_i(crc_in),
       .data_i (w_data_i),
-      .bytes_i(w_bytes_i),
+      .bytes_i(w_crc_bytes_i),
       .next_o (crc_next)
   );
 
   always @* begin
-    crc_d = w_vld_i ? crc_next : crc;
+    crc_d = w_crc_vld_i ? crc_next : crc;
   end
 
   // ---- s3 logic: frame status and delivered length of an end word ----
   wire          strip_ok;  // the FCS is removed (a frame of 4 octets or fewer keeps it)
+  wire          strip_all;  // an express frame of 4 octets or fewer, stripped: no beat
+  wire          cut_wait;  // the delivery ends at the cut; the frame goes on past it
   wire [   3:0] end_bytes;  // octets of the end word
   wire          fcs_only;  // the end word holds FCS octets only
   wire [LW-1:0] deliver_len;  // delivered length
 
-  assign strip_ok    = (w_strip_i || smd_kind) && (w_len_i > FCS_LEN);
+  // A frame cut at the maximum is not stripped: its FCS is beyond the cut.
+  assign strip_ok    = (w_strip_i || smd_kind) && (w_len_i > FCS_LEN) && !w_ovs_i;
+  assign strip_all   = w_strip_i && !smd_kind && (w_len_i <= FCS_LEN) && w_vld_i && w_done_i;
+  assign cut_wait    = w_done_i && w_ovs_i && !w_end_i;
   assign end_bytes   = w_vld_i ? w_bytes_i : 4'd0;
   assign fcs_only    = (end_bytes <= FCS_B);
   assign deliver_len = strip_ok ? (w_len_i - FCS_LEN) : w_len_i;
@@ -192,7 +205,12 @@ module vg_rxmac_emit (
   reg          h_vld_d;
   reg          h_eof_q;  // the held beat is the frame's last: it leaves next cycle
   reg          h_eof_d;
+  reg          h_wait_q;  // the held eof beat of a cut frame waits for the frame's line end
+  reg          h_wait_d;
   reg          h_load;
+  reg          h_meta;  // the held beat takes the end word's length, status and sideband
+  reg          h_phy;  // the held cut beat takes a PHY error of the frame's line end
+  reg [   7:0] h_stat_d;
   reg [   3:0] h_bytes_q;
   reg [   3:0] h_bytes_d;
   reg          h_sof_q;
@@ -234,11 +252,16 @@ module vg_rxmac_emit (
     e_tail_d  = tail_q;
     h_vld_d   = h_vld_q;
     h_eof_d   = h_eof_q;
+    h_wait_d  = h_wait_q && !w_end_i;
     h_load    = 1'b0;
+    h_meta    = 1'b0;
+    h_phy     = h_wait_q && w_end_i && w_phy_i;
     h_bytes_d = w_bytes_i;
     zero_d    = 1'b0;
-    h_free    = !h_vld_q || h_eof_q;
-    if (h_vld_q && h_eof_q) begin
+    h_free    = !h_vld_q || (h_eof_q && !h_wait_q);
+    if (h_vld_q && h_wait_q) begin
+      // cut frame: its last beat stays until the CRC has seen the frame's end
+    end else if (h_vld_q && h_eof_q) begin
       // last beat, its end word was seen last cycle
       e_vld_d  = 1'b1;
       e_eof_d  = 1'b1;
@@ -249,6 +272,12 @@ module vg_rxmac_emit (
       if (!w_done_i) begin
         h_load  = 1'b1;
         h_eof_d = 1'b0;
+      end else if (cut_wait && (end_bytes == 4'd0)) begin
+        // the held beat is the last one of a cut frame: it waits for the line end
+        e_vld_d  = 1'b0;
+        h_eof_d  = 1'b1;
+        h_wait_d = 1'b1;
+        h_meta   = 1'b1;
       end else if ((strip_ok && fcs_only) || (!strip_ok && (end_bytes == 4'd0))) begin
         // the held beat is the last one
         e_eof_d   = 1'b1;
@@ -261,20 +290,29 @@ module vg_rxmac_emit (
       end else begin
         h_load    = 1'b1;
         h_eof_d   = 1'b1;
+        h_wait_d  = cut_wait;
         h_bytes_d = strip_ok ? (end_bytes - FCS_B) : end_bytes;
       end
     end
-    if (h_free && w_vld_i) begin
+    if (h_free && w_vld_i && !strip_all) begin
       h_load    = 1'b1;
       h_vld_d   = 1'b1;
       h_eof_d   = w_done_i;
+      h_wait_d  = cut_wait;
       h_bytes_d = (w_done_i && strip_ok) ? (end_bytes - FCS_B) : w_bytes_i;
     end
     if (h_load) begin
       h_vld_d = 1'b1;
     end
-    if (w_done_i && !w_vld_i && h_free) begin
+    if (w_done_i && (!w_vld_i || strip_all) && h_free) begin
       zero_d = 1'b1;
+    end
+  end
+
+  always @* begin
+    h_stat_d = frame_stat;
+    if (h_phy) begin
+      h_stat_d = h_stat_q | (8'd1 << VG_RX_STAT_PHY_ERR);
     end
   end
 
@@ -306,6 +344,7 @@ module vg_rxmac_emit (
     if (!rst_ni) begin
       h_vld_q   <= 1'b0;
       h_eof_q   <= 1'b0;
+      h_wait_q  <= 1'b0;
       e_vld_q   <= 1'b0;
       e_eof_q   <= 1'b0;
       e_late_q  <= 1'b0;
@@ -318,10 +357,11 @@ module vg_rxmac_emit (
     end else begin
       h_vld_q   <= h_vld_d;
       h_eof_q   <= h_eof_d;
+      h_wait_q  <= h_wait_d;
       e_vld_q   <= e_vld_d;
       e_eof_q   <= e_eof_d;
       e_late_q  <= e_late_d;
-      done_s4_q <= w_done_i;
+      done_s4_q <= w_end_i;
       crc       <= crc_d;
       nz_q      <= nz_d;
       if (done_s4_q) begin
@@ -333,16 +373,26 @@ module vg_rxmac_emit (
   end
 
   // ---- datapath registers ----
-  reg [7:0] zero_stat_q;
-  reg [7:0] zero_mp_q;
+  reg [   7:0] zero_stat_q;
+  reg [   7:0] zero_mp_q;
+  reg [LW-1:0] zero_len_q;
+  reg [LW-1:0] ovs_ext_q;
 
   always @(posedge clk_i) begin
     if (h_load) begin
       h_data_q  <= w_data_i;
       h_bytes_q <= h_bytes_d;
-      h_len_q   <= deliver_len;
-      h_stat_q  <= frame_stat;
-      h_mp_q    <= mp_s3;
+    end
+    if (h_load || h_meta) begin
+      h_len_q <= deliver_len;
+      h_mp_q  <= mp_s3;
+    end
+    if (h_load || h_meta || h_phy) begin
+      h_stat_q <= h_stat_d;
+    end
+    // the line end of a cut frame (its cut word, or a later word while its beat waits)
+    if (w_end_i && (h_wait_q || (w_done_i && w_ovs_i))) begin
+      ovs_ext_q <= w_ext_len_i;
     end
     if (w_done_i) begin
       tail_q <= tail_s3;
@@ -361,6 +411,7 @@ module vg_rxmac_emit (
     if (zero_d) begin
       zero_stat_q <= frame_stat;
       zero_mp_q   <= mp_s3;
+      zero_len_q  <= w_len_i;
     end
   end
 
@@ -379,20 +430,23 @@ module vg_rxmac_emit (
     end
   end
 
-  assign rx_valid_o   = e_vld_q;
-  assign rx_data_o    = e_data_q;
-  assign rx_bytes_o   = e_bytes_q;
-  assign rx_sof_o     = e_vld_q && e_sof_q;
-  assign rx_eof_o     = e_vld_q && e_eof_q;
-  assign rx_len_o     = e_len_q;
-  assign rx_stat_o    = o_stat;
-  assign zero_o       = zero_q;
-  assign zero_stat_o  = zero_stat_q;
-  assign zero_mp_o    = zero_mp_q;
-  assign rx_mp_o      = e_mp_q;
-  assign rx_mcrc_ok_o = mcrc_ok;
-  assign rx_tail_o    = e_tail_q;
-  assign nxt_start_o  = e_vld_d && h_sof_q && (h_mp_q[MP_KIND+:3] == VG_MM_KIND_START);
+  assign rx_valid_o    = e_vld_q;
+  assign rx_data_o     = e_data_q;
+  assign rx_bytes_o    = e_bytes_q;
+  assign rx_sof_o      = e_vld_q && e_sof_q;
+  assign rx_eof_o      = e_vld_q && e_eof_q;
+  assign rx_len_o      = e_len_q;
+  assign rx_stat_o     = o_stat;
+  assign zero_o        = zero_q;
+  assign zero_stat_o   = zero_stat_q;
+  assign zero_mp_o     = zero_mp_q;
+  assign zero_len_o    = zero_len_q;
+  assign zero_fcs_ok_o = fcs_live;  // zero_o is one cycle after the end word: final state
+  assign ovs_ext_o     = ovs_ext_q;
+  assign rx_mp_o       = e_mp_q;
+  assign rx_mcrc_ok_o  = mcrc_ok;
+  assign rx_tail_o     = e_tail_q;
+  assign nxt_start_o   = e_vld_d && h_sof_q && (h_mp_q[MP_KIND+:3] == VG_MM_KIND_START);
 
 endmodule
 `resetall

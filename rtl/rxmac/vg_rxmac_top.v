@@ -111,6 +111,10 @@ module vg_rxmac_top (
   wire        w_strip;
   wire        w_phy;
   wire        w_ovs;
+  wire        w_crc_vld;
+  wire [ 3:0] w_crc_bytes;
+  wire        w_end;
+  wire [13:0] w_ext_len;
   wire        w_vlan;
   wire [ 2:0] w_kind;
   wire [ 1:0] w_fnum;
@@ -131,6 +135,9 @@ module vg_rxmac_top (
   wire        zero;
   wire [ 7:0] zero_stat;
   wire [ 7:0] zero_mp;
+  wire [13:0] zero_len;
+  wire        zero_fcs_ok;
+  wire [13:0] ovs_ext;
   wire        zero_exp;  // an express frame ended without an octet
   wire        rx_valid;
   wire        rx_eof;
@@ -177,6 +184,10 @@ module vg_rxmac_top (
       .w_strip_o          (w_strip),
       .w_phy_o            (w_phy),
       .w_ovs_o            (w_ovs),
+      .w_crc_vld_o        (w_crc_vld),
+      .w_crc_bytes_o      (w_crc_bytes),
+      .w_end_o            (w_end),
+      .w_ext_len_o        (w_ext_len),
       .w_vlan_o           (w_vlan),
       .w_kind_o           (w_kind),
       .w_fnum_o           (w_fnum),
@@ -184,35 +195,42 @@ module vg_rxmac_top (
   );
 
   vg_rxmac_emit u_emit (
-      .clk_i       (clk_core_i),
-      .rst_ni      (rst_core_ni),
-      .w_vld_i     (w_vld),
-      .w_data_i    (w_data),
-      .w_bytes_i   (w_bytes),
-      .w_sof_i     (w_sof),
-      .w_done_i    (w_done),
-      .w_len_i     (w_len),
-      .w_strip_i   (w_strip),
-      .w_phy_i     (w_phy),
-      .w_ovs_i     (w_ovs),
-      .w_vlan_i    (w_vlan),
-      .w_kind_i    (w_kind),
-      .w_fnum_i    (w_fnum),
-      .w_frag_i    (w_frag),
-      .rx_valid_o  (m_valid),
-      .rx_data_o   (m_data),
-      .rx_bytes_o  (m_bytes),
-      .rx_sof_o    (m_sof),
-      .rx_eof_o    (m_eof),
-      .rx_len_o    (m_len),
-      .rx_stat_o   (m_stat),
-      .rx_mp_o     (m_mp),
-      .rx_mcrc_ok_o(m_mcrc_ok),
-      .rx_tail_o   (m_tail),
-      .nxt_start_o (m_nxt_start),
-      .zero_o      (zero),
-      .zero_stat_o (zero_stat),
-      .zero_mp_o   (zero_mp)
+      .clk_i        (clk_core_i),
+      .rst_ni       (rst_core_ni),
+      .w_vld_i      (w_vld),
+      .w_data_i     (w_data),
+      .w_bytes_i    (w_bytes),
+      .w_sof_i      (w_sof),
+      .w_done_i     (w_done),
+      .w_len_i      (w_len),
+      .w_strip_i    (w_strip),
+      .w_phy_i      (w_phy),
+      .w_ovs_i      (w_ovs),
+      .w_crc_vld_i  (w_crc_vld),
+      .w_crc_bytes_i(w_crc_bytes),
+      .w_end_i      (w_end),
+      .w_ext_len_i  (w_ext_len),
+      .w_vlan_i     (w_vlan),
+      .w_kind_i     (w_kind),
+      .w_fnum_i     (w_fnum),
+      .w_frag_i     (w_frag),
+      .rx_valid_o   (m_valid),
+      .rx_data_o    (m_data),
+      .rx_bytes_o   (m_bytes),
+      .rx_sof_o     (m_sof),
+      .rx_eof_o     (m_eof),
+      .rx_len_o     (m_len),
+      .rx_stat_o    (m_stat),
+      .rx_mp_o      (m_mp),
+      .rx_mcrc_ok_o (m_mcrc_ok),
+      .rx_tail_o    (m_tail),
+      .nxt_start_o  (m_nxt_start),
+      .zero_o       (zero),
+      .zero_stat_o  (zero_stat),
+      .zero_mp_o    (zero_mp),
+      .zero_len_o   (zero_len),
+      .zero_fcs_ok_o(zero_fcs_ok),
+      .ovs_ext_o    (ovs_ext)
   );
 
   vg_rxmac_merge u_merge (
@@ -267,6 +285,11 @@ module vg_rxmac_top (
       .rx_stat_i      (rx_stat_o),
       .rx_pause_i     (stat_rx_pause_o),
       .rx_unsup_i     (stat_rx_unsup_o),
+      .ovs_ext_i      (ovs_ext),
+      .zero_i         (zero_exp),
+      .zero_len_i     (zero_len),
+      .zero_stat_i    (zero_stat),
+      .zero_fcs_ok_i  (zero_fcs_ok),
       .stat_rx_valid_o(stat_rx_valid_o),
       .stat_rx_len_o  (stat_rx_len_o),
       .stat_rx_flags_o(stat_rx_flags_o)

@@ -6,9 +6,11 @@
 // whose first control lane holds /T/ (good end) or any other control character (PHY
 // error); the octets before that lane belong to the frame. It counts the octets against
 // cfg_max_frame_len_i (sampled at the start, FCS included): the word that would exceed it
-// is cut at the maximum, ends the frame as oversize, and the rest of the frame is
-// discarded until its end on the line (jabber). It flags an 802.1Q tag (TPID in octets
-// 12-13), which allows 4 more octets. Each mPacket (express frame, preemptable fragment,
+// is cut at the maximum and ends the delivered frame as oversize; the rest of the frame
+// up to its end on the line is not delivered but its octets still go to the CRC
+// (w_crc_*) and are counted (w_ext_len_o), so the FCS and the length of the whole frame
+// are known at its line end (w_end_o). It flags an 802.1Q tag (TPID in octets 12-13),
+// which allows 4 more octets. Each mPacket (express frame, preemptable fragment,
 // verify or respond) is followed alone, and carries its kind, SMD frame count and
 // fragment count; the octet budget and the tag of the preemptable frame are kept across
 // its fragments (saved at the end of each SMD-S or SMD-C mPacket, restored at the next
@@ -43,8 +45,12 @@ module vg_rxmac_track (
     output wire w_done_o,  // the frame ends with this word (it may carry no octet)
     output wire [13:0] w_len_o,  // frame octets up to and including this word
     output wire w_strip_o,  // the frame's FCS is to be removed
-    output wire w_phy_o,  // on w_done_o: ended by a control character other than /T/
+    output wire w_phy_o,  // on w_end_o: ended by a control character other than /T/
     output wire w_ovs_o,  // on w_done_o: cut at the maximum length
+    output wire w_crc_vld_o,  // the word carries octets for the CRC (delivered or not)
+    output wire [3:0] w_crc_bytes_o,  // its frame octets on the line, 1..8
+    output wire w_end_o,  // the mPacket ends on the line (with w_done_o unless cut)
+    output wire [13:0] w_ext_len_o,  // on w_end_o: octets beyond the cut, saturating
     output wire w_vlan_o,  // on w_done_o: 802.1Q tag seen
     output wire [2:0] w_kind_o,  // VG_MM_KIND_* of the mPacket
     output wire [1:0] w_fnum_o,  // its SMD frame count
@@ -63,8 +69,10 @@ module vg_rxmac_track (
 
   reg           in_frame_q;  // collecting a frame
   reg           in_frame_d;
-  reg           disc_q;  // discarding the rest of a frame cut at the maximum length
-  reg           disc_d;
+  reg           ext_q;  // past the cut of a frame over the maximum: CRC only, to its end
+  reg           ext_d;
+  reg  [LW-1:0] ext_len_q;  // octets beyond the cut so far, saturating
+  reg  [LW-1:0] ext_len_d;
   reg           first_q;  // no frame octet delivered yet
   reg           first_d;
   reg           vlan_q;
@@ -95,6 +103,9 @@ module vg_rxmac_track (
   wire [   3:0] nbytes;  // frame octets of this word
   wire          done;
   wire          phy;
+  wire          line_end;  // the frame ends on the line in this word
+  wire [   3:0] xbytes;  // octets of this word beyond the cut
+  wire [  LW:0] ext_sum;
   wire          vlan_now;
   wire [LW-1:0] len;
   wire          vld;
@@ -103,7 +114,13 @@ module vg_rxmac_track (
   assign over = in_frame_q && (rem_q < {10'd0, ctl_pos_i});
   assign nbytes = over ? rem_q[3:0] : ctl_pos_i;  // rem_q < ctl_pos_i <= 8 when over
   assign done = in_frame_q && (ctl_end || over);
-  assign phy = done && ctl_end && !ctl_term_i && !over;
+  // The line end of a cut frame is its first control character (or a new start, whose
+  // /S/ is one); a word holding both the cut and the end does both.
+  assign line_end = (in_frame_q || ext_q) && (ctl_end || (start_i && cfg_rx_en_i));
+  assign phy = line_end && ctl_end && !ctl_term_i;
+  assign xbytes = in_frame_q ? (over ? (ctl_pos_i - rem_q[3:0]) : 4'd0) :
+      (ext_q ? ctl_pos_i : 4'd0);
+  assign ext_sum = {1'b0, in_frame_q ? {LW{1'b0}} : ext_len_q} + {11'd0, xbytes};
   assign vlan_now = in_frame_q && tag_en_q && (pos_q == TAG_WORD_POS) &&
       (nbytes >= TAG_BYTES) && (aw_i[47:32] == TPID_WIRE);
   assign len = pos_q + {10'd0, nbytes};
@@ -114,7 +131,8 @@ module vg_rxmac_track (
   // word or of an earlier one, so the old frame's end word leaves in this cycle.
   always @* begin
     in_frame_d = in_frame_q;
-    disc_d     = disc_q;
+    ext_d      = ext_q;
+    ext_len_d  = ext_sum[LW] ? {LW{1'b1}} : ext_sum[LW-1:0];
     first_d    = first_q;
     vlan_d     = vlan_q;
     kind_d     = kind_q;
@@ -131,15 +149,15 @@ module vg_rxmac_track (
       vlan_d  = vlan_q || vlan_now;
       if (done) begin
         in_frame_d = 1'b0;
-        disc_d     = over && !ctl_end;
+        ext_d      = over && !line_end;
       end
     end
-    if (disc_q && ctl_end) begin
-      disc_d = 1'b0;
+    if (ext_q && line_end) begin
+      ext_d = 1'b0;
     end
     if (start_i && cfg_rx_en_i) begin
       in_frame_d = 1'b1;
-      disc_d     = 1'b0;
+      ext_d      = 1'b0;
       first_d    = 1'b1;
       vlan_d     = 1'b0;
       kind_d     = start_kind_i;
@@ -171,49 +189,57 @@ module vg_rxmac_track (
   reg w_vld_q;
   reg w_sof_q;
   reg w_done_q;
+  reg w_crc_vld_q;
+  reg w_end_q;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_frame_q <= 1'b0;
-      disc_q     <= 1'b0;
-      first_q    <= 1'b0;
-      vlan_q     <= 1'b0;
-      kind_q     <= VG_MM_KIND_EXPRESS;
-      fnum_q     <= 2'd0;
-      frag_q     <= 2'd0;
-      tag_en_q   <= 1'b0;
-      pm_rem_q   <= {LW{1'b0}};
-      pm_vlan_q  <= 1'b0;
-      strip_q    <= 1'b0;
-      pos_q      <= {LW{1'b0}};
-      rem_q      <= {LW{1'b0}};
-      w_vld_q    <= 1'b0;
-      w_sof_q    <= 1'b0;
-      w_done_q   <= 1'b0;
+      in_frame_q  <= 1'b0;
+      ext_q       <= 1'b0;
+      first_q     <= 1'b0;
+      vlan_q      <= 1'b0;
+      kind_q      <= VG_MM_KIND_EXPRESS;
+      fnum_q      <= 2'd0;
+      frag_q      <= 2'd0;
+      tag_en_q    <= 1'b0;
+      pm_rem_q    <= {LW{1'b0}};
+      pm_vlan_q   <= 1'b0;
+      strip_q     <= 1'b0;
+      pos_q       <= {LW{1'b0}};
+      rem_q       <= {LW{1'b0}};
+      w_vld_q     <= 1'b0;
+      w_sof_q     <= 1'b0;
+      w_done_q    <= 1'b0;
+      w_crc_vld_q <= 1'b0;
+      w_end_q     <= 1'b0;
     end else begin
-      in_frame_q <= in_frame_d;
-      disc_q     <= disc_d;
-      first_q    <= first_d;
-      vlan_q     <= vlan_d;
-      kind_q     <= kind_d;
-      fnum_q     <= fnum_d;
-      frag_q     <= frag_d;
-      tag_en_q   <= tag_en_d;
-      pm_rem_q   <= pm_rem_d;
-      pm_vlan_q  <= pm_vlan_d;
-      strip_q    <= strip_d;
-      pos_q      <= pos_d;
-      rem_q      <= rem_d;
-      w_vld_q    <= vld;
-      w_sof_q    <= vld && first_q;
-      w_done_q   <= done;
+      in_frame_q  <= in_frame_d;
+      ext_q       <= ext_d;
+      first_q     <= first_d;
+      vlan_q      <= vlan_d;
+      kind_q      <= kind_d;
+      fnum_q      <= fnum_d;
+      frag_q      <= frag_d;
+      tag_en_q    <= tag_en_d;
+      pm_rem_q    <= pm_rem_d;
+      pm_vlan_q   <= pm_vlan_d;
+      strip_q     <= strip_d;
+      pos_q       <= pos_d;
+      rem_q       <= rem_d;
+      w_vld_q     <= vld;
+      w_sof_q     <= vld && first_q;
+      w_done_q    <= done;
+      w_crc_vld_q <= (in_frame_q || ext_q) && (ctl_pos_i != 4'd0);
+      w_end_q     <= line_end;
     end
   end
 
   // ---- s3 word registers ----
   reg [  63:0] w_data_q;
   reg [   3:0] w_bytes_q;
+  reg [   3:0] w_crc_bytes_q;
   reg [LW-1:0] w_len_q;
+  reg [LW-1:0] w_ext_len_q;
   reg          w_strip_q;
   reg          w_phy_q;
   reg          w_ovs_q;
@@ -232,7 +258,7 @@ module vg_rxmac_track (
       w_kind_q  <= 3'd0;
       w_fnum_q  <= 2'd0;
       w_frag_q  <= 2'd0;
-    end else if (in_frame_q) begin
+    end else if (in_frame_q || ext_q) begin
       w_strip_q <= strip_q;
       w_phy_q   <= phy;
       w_ovs_q   <= over;
@@ -244,26 +270,43 @@ module vg_rxmac_track (
   end
 
   always @(posedge clk_i) begin
+    if (in_frame_q || ext_q) begin
+      w_data_q      <= aw_i;
+      w_crc_bytes_q <= ctl_pos_i;
+      w_ext_len_q   <= ext_len_d;
+    end
     if (in_frame_q) begin
-      w_data_q  <= aw_i;
       w_bytes_q <= nbytes;
       w_len_q   <= len;
     end
   end
 
-  assign w_vld_o   = w_vld_q;
-  assign w_data_o  = w_data_q;
-  assign w_bytes_o = w_bytes_q;
-  assign w_sof_o   = w_sof_q;
-  assign w_done_o  = w_done_q;
-  assign w_len_o   = w_len_q;
-  assign w_strip_o = w_strip_q;
-  assign w_phy_o   = w_phy_q;
-  assign w_ovs_o   = w_ovs_q;
-  assign w_vlan_o  = w_vlan_q;
-  assign w_kind_o  = w_kind_q;
-  assign w_fnum_o  = w_fnum_q;
-  assign w_frag_o  = w_frag_q;
+  // octets beyond the cut (the word registers above carry the count to s3)
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ext_len_q <= {LW{1'b0}};
+    end else if (in_frame_q || ext_q) begin
+      ext_len_q <= ext_len_d;
+    end
+  end
+
+  assign w_vld_o       = w_vld_q;
+  assign w_data_o      = w_data_q;
+  assign w_bytes_o     = w_bytes_q;
+  assign w_sof_o       = w_sof_q;
+  assign w_done_o      = w_done_q;
+  assign w_len_o       = w_len_q;
+  assign w_strip_o     = w_strip_q;
+  assign w_phy_o       = w_phy_q;
+  assign w_ovs_o       = w_ovs_q;
+  assign w_crc_vld_o   = w_crc_vld_q;
+  assign w_crc_bytes_o = w_crc_bytes_q;
+  assign w_end_o       = w_end_q;
+  assign w_ext_len_o   = w_ext_len_q;
+  assign w_vlan_o      = w_vlan_q;
+  assign w_kind_o      = w_kind_q;
+  assign w_fnum_o      = w_fnum_q;
+  assign w_frag_o      = w_frag_q;
 
 endmodule
 `resetall

@@ -28,7 +28,7 @@ bind vg_rxmac_track vg_rxmac_track_chk u_vg_rxmac_track_chk (
     .ctl_pos_i (ctl_pos_i),
     .start_i   (start_i),
     .in_frame_q(in_frame_q),
-    .disc_q    (disc_q),
+    .ext_q     (ext_q),
     .w_vld_o   (w_vld_o),
     .w_bytes_o (w_bytes_o),
     .w_done_o  (w_done_o),
@@ -43,6 +43,7 @@ bind vg_rxmac_emit vg_rxmac_emit_chk u_vg_rxmac_emit_chk (
     .w_sof_i  (w_sof_i),
     .h_vld_q  (h_vld_q),
     .h_eof_q  (h_eof_q),
+    .h_wait_q (h_wait_q),
     .h_bytes_q(h_bytes_q),
     .e_vld_q  (e_vld_q),
     .e_eof_q  (e_eof_q),
@@ -97,4 +98,19 @@ bind vg_rxmac_fc vg_rxmac_fc_chk #(
     .stat_ctrl_o        (stat_ctrl_o),
     .stat_pause_o       (stat_pause_o),
     .stat_unsup_o       (stat_unsup_o)
+);
+
+bind vg_rxmac_stat vg_rxmac_stat_chk u_vg_rxmac_stat_chk (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .eof_beat(eof_beat),
+    .zero_rec(zero_rec),
+    .pend_q(pend_q),
+    .stat_rx_valid_o(stat_rx_valid_o),
+    .size_flags({
+      stat_rx_flags_o[VG_STAT_RXF_OVERSIZE],
+      stat_rx_flags_o[VG_STAT_RXF_JABBER],
+      stat_rx_flags_o[VG_STAT_RXF_UNDERSIZE],
+      stat_rx_flags_o[VG_STAT_RXF_FRAGMENT]
+    })
 );

@@ -4,7 +4,8 @@
 // below 8 only on eof (an eof of 0 octets only for a discarded reassembly), and the
 // length on eof equals the octets delivered in that context and stays within the maximum
 // (4 octets more with an 802.1Q tag) once cfg_max_frame_len_i has been stable for longer
-// than a frame. Express frames are on consecutive cycles, so the contexts interleave only
+// than a frame. Express frames are on consecutive cycles (only the eof beat of a frame cut
+// at the maximum waits for the frame's end on the line), so the contexts interleave only
 // between express frames, at preemptable fragment boundaries. The reassembly status is
 // only on context 1. Controls are known, and length and status on every eof beat.
 module vg_rxmac_top_chk (
@@ -28,6 +29,7 @@ module vg_rxmac_top_chk (
   logic [13:0] octets_q[2];  // per context: octets of the frame before this beat
   logic [11:0] stable_q;  // cycles since cfg_max_frame_len_i changed, saturating
   logic [13:0] max_q;
+  logic [13:0] max_sof_q;  // cfg_max_frame_len_i at the express frame's sof beat
   logic in_cur;
   logic [13:0] oct_cur;
 
@@ -41,12 +43,14 @@ module vg_rxmac_top_chk (
       octets_q[1] <= '0;
       stable_q    <= '0;
       max_q       <= '0;
+      max_sof_q   <= '0;
     end else begin
       if (rx_valid_o && !$isunknown(rx_ctx_o)) begin
         in_frame_q[rx_ctx_o] <= !rx_eof_o;
         octets_q[rx_ctx_o]   <= rx_eof_o ? 14'd0 : (rx_sof_o ? 14'd0 : oct_cur) + 14'(rx_bytes_o);
       end
       max_q <= cfg_max_frame_len_i;
+      if (rx_valid_o && rx_sof_o && !rx_ctx_o) max_sof_q <= cfg_max_frame_len_i;
       stable_q <= (cfg_max_frame_len_i != max_q) ? '0 :
           (stable_q == 12'(STABLE_CYCLES) ? stable_q : stable_q + 12'd1);
     end
@@ -88,9 +92,11 @@ module vg_rxmac_top_chk (
         "vg_rxmac_top_chk: sof inside a frame or missing at a frame start (context %0d)", rx_ctx_o
     );
 
+  // a gap is allowed only before the last beat of a frame cut at the maximum (the beat
+  // that holds the maximum's last octet, 4 more with a tag; the maximum as at the sof beat)
   a_express_no_gap :
   assert property (@(posedge clk_core_i) disable iff (!rst_core_ni)
-      in_frame_q[0] |-> rx_valid_o && !rx_ctx_o)
+      in_frame_q[0] && octets_q[0] + 14'd12 < max_sof_q |-> rx_valid_o && !rx_ctx_o)
   else $error("vg_rxmac_top_chk: gap or preemptable beat inside an express frame");
 
   a_reasm_ctx1 :

@@ -1,6 +1,6 @@
 // vg_rxmac_track_chk: assertions for the RX MAC frame tracker, bound by module name.
 // A start finds the frame in progress ending in the same word; a frame is never
-// collected and discarded at once; s3 words carry 1..8 octets and a partial word ends
+// collected and past its cut at once; s3 words carry 1..8 octets and a partial word ends
 // the frame; a frame never exceeds the maximum length sampled at its start.
 module vg_rxmac_track_chk (
     input logic        clk_i,
@@ -8,7 +8,7 @@ module vg_rxmac_track_chk (
     input logic [ 3:0] ctl_pos_i,
     input logic        start_i,
     input logic        in_frame_q,
-    input logic        disc_q,
+    input logic        ext_q,
     input logic        w_vld_o,
     input logic [ 3:0] w_bytes_o,
     input logic        w_done_o,
@@ -25,8 +25,8 @@ module vg_rxmac_track_chk (
   else $error("vg_rxmac_track_chk: control lane position %0d", ctl_pos_i);
 
   a_state_excl :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(in_frame_q && disc_q))
-  else $error("vg_rxmac_track_chk: collecting and discarding at once");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(in_frame_q && ext_q))
+  else $error("vg_rxmac_track_chk: collecting and past a cut at once");
 
   a_word_bytes :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

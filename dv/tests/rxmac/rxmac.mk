@@ -2,7 +2,7 @@
 # frames, status and counters come from the independent model in dv/tests/rxmac written
 # from the specification, the FCS from zlib's crc32 (DPI-C), never from the RTL.
 RXMAC_TESTS := rxmac_good rxmac_errors rxmac_oversize rxmac_strip rxmac_rxen rxmac_reset \
-               rxmac_fc_pause rxmac_fc_pfc rxmac_lencheck
+               rxmac_fc_pause rxmac_fc_pfc rxmac_lencheck rxmac_jabber
 TEST_NAMES  += $(RXMAC_TESTS)
 RXMAC_BIN   := $(BUILD)/rxmac/tb_rxmac
 RXMAC_SRCS  := $(wildcard rtl/rxmac/*.v rtl/common/generic/*.v \
@@ -32,6 +32,10 @@ test-rxmac_errors: $(RXMAC_BIN)
 	$(call run_test,rxmac_errors,$(call rxmac_run,rxmac_errors,62))
 test-rxmac_oversize: $(RXMAC_BIN)
 	$(call run_test,rxmac_oversize,$(call rxmac_run,rxmac_oversize,63))
+# frames over the maximum: oversize (good FCS) or jabber (bad FCS, PHY error), the FCS
+# and length over every octet received; FCS strip of cut and short frames
+test-rxmac_jabber: $(RXMAC_BIN)
+	$(call run_test,rxmac_jabber,$(call rxmac_run,rxmac_jabber,73))
 test-rxmac_strip: $(RXMAC_BIN)
 	$(call run_test,rxmac_strip,$(call rxmac_run,rxmac_strip,64))
 test-rxmac_rxen: $(RXMAC_BIN)

@@ -53,6 +53,11 @@ class rxmac_frame;
   bit [8:0] exp_stat;
   cnt_e exp_cnt;
   int rcv;  // octets received before the end
+  // expected frame record (statistics): sent, length, flags 0..5 (FCS error, undersize,
+  // fragment, oversize, jabber, PHY error)
+  bit exp_rec;
+  int exp_rec_len;
+  bit [5:0] exp_rec_flags;
 
   // n octets in total; with fcs the last 4 are a good FCS of the first n - 4.
   function void fill(int n, bit fcs = 1'b1, bit vlan = 1'b0);

@@ -31,6 +31,10 @@ interface rxmac_if;
   logic          stat_ctrl;
   logic          stat_pause;
   logic          stat_unsup;
+  // RX frame record to the statistics unit
+  logic          stat_rx_valid;
+  logic   [13:0] stat_rx_len;
+  logic   [13:0] stat_rx_flags;
   // counters
   logic   [31:0] cnt_ok;
   logic   [31:0] cnt_fcs;

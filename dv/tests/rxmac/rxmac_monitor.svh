@@ -1,9 +1,12 @@
 // rxmac_monitor: collects the RX MAC output stream into frames at the falling edge and
 // checks the stream rules of the specification: sof opens a frame, beats of a frame on
-// consecutive cycles, bytes 1..8 and below 8 only on eof, nothing valid in reset.
+// consecutive cycles (but the last beat of a frame cut at the maximum, which waits for
+// the frame's end on the line), bytes 1..8 and below 8 only on eof, nothing valid in
+// reset; and the RX frame records to the statistics unit.
 class rxmac_monitor;
   virtual rxmac_if vif;
   rxmac_rx_frame frames[$];
+  rxmac_rec recs[$];
   rxmac_rx_frame cur;
   int seg;
   int errors;
@@ -25,9 +28,18 @@ class rxmac_monitor;
         if (vif.rx_valid === 1'b1) error("rx_valid_o high in reset");
         continue;
       end
+      if (vif.stat_rx_valid === 1'b1) begin
+        rxmac_rec r = new();
+        r.len   = vif.stat_rx_len;
+        r.flags = vif.stat_rx_flags;
+        r.seg   = seg;
+        recs.push_back(r);
+      end
       if (vif.rx_valid === 1'bx) error("rx_valid_o unknown");
       if (vif.rx_valid !== 1'b1) begin
-        if (cur != null) error("gap inside an output frame");
+        // a frame cut at the maximum: its last beat (the maximum's last octet, 4 more
+        // with a tag) waits
+        if (cur != null && cur.data.size() + 12 < vif.max_len) error("gap inside an output frame");
         continue;
       end
       if (vif.rx_sof) begin

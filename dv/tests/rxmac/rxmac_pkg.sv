@@ -18,6 +18,7 @@ package rxmac_pkg;
   `include "rxmac_test_good.svh"
   `include "rxmac_test_errors.svh"
   `include "rxmac_test_oversize.svh"
+  `include "rxmac_test_jabber.svh"
   `include "rxmac_test_strip.svh"
   `include "rxmac_test_rxen.svh"
   `include "rxmac_test_reset.svh"

@@ -12,3 +12,10 @@ class rxmac_rx_frame;
   longint sof_cyc;
   int seg;
 endclass
+
+// rxmac_rec: one RX frame record to the statistics unit as observed.
+class rxmac_rec;
+  int len;
+  bit [13:0] flags;
+  int seg;
+endclass

@@ -5,6 +5,9 @@ class rxmac_scoreboard;
   int errors;
   int checked;
   int lat_checked;
+  int rec_checked;
+  int rec_long;  // records of frames over the maximum (oversize or jabber)
+  int rec_jabber;  // of those, jabbers
   int lat_cycles   = 6;  // unit page "Pipeline and latency"
 
   function void error(string s);
@@ -67,6 +70,52 @@ class rxmac_scoreboard;
         end
       end
       checked++;
+    end
+  endfunction
+
+  // Frame records of the segment against the model: length and flags 0..5. A record of a
+  // frame without a beat may pass the record of the frame before it (the statistics unit
+  // counts them, order does not matter), so each expected record is matched with an equal
+  // observed one at most 2 places away.
+  function void compare_records(rxmac_driver drv, rxmac_monitor mon, int seg);
+    rxmac_frame exp[$];
+    rxmac_rec   obs[$];
+    bit         used[$];
+    foreach (drv.frames[i]) begin
+      if (drv.frames[i].seg != seg) continue;
+      rxmac_model::predict(drv.frames[i]);
+      if (drv.frames[i].exp_rec) exp.push_back(drv.frames[i]);
+    end
+    foreach (mon.recs[i]) begin
+      if (mon.recs[i].seg == seg) begin
+        obs.push_back(mon.recs[i]);
+        used.push_back(1'b0);
+      end
+    end
+    if (exp.size() != obs.size()) begin
+      error($sformatf("segment %0d: %0d records expected, %0d observed", seg, exp.size(),
+                      obs.size()));
+    end
+    foreach (exp[i]) begin
+      int k = -1;
+      for (int j = (i < 2) ? 0 : i - 2; j <= i + 2 && j < obs.size(); j++) begin
+        if (!used[j] && obs[j].len == exp[i].exp_rec_len &&
+            obs[j].flags[5:0] == exp[i].exp_rec_flags) begin
+          k = j;
+          break;
+        end
+      end
+      if (k < 0) begin
+        error($sformatf("%s: no record of length %0d flags 0x%02h (record %0d seen: %0d 0x%02h)",
+                        exp[i].describe(), exp[i].exp_rec_len, exp[i].exp_rec_flags, i,
+                        (i < obs.size()) ? obs[i].len : -1,
+                        (i < obs.size()) ? obs[i].flags[5:0] : 6'h0));
+        continue;
+      end
+      used[k] = 1'b1;
+      if (exp[i].exp_rec_flags[4:3] != 0) rec_long++;
+      if (exp[i].exp_rec_flags[4]) rec_jabber++;
+      rec_checked++;
     end
   endfunction
 

@@ -88,6 +88,7 @@ class rxmac_test_base;
 
   function void check_segment(int s);
     sb.compare(drv, mon, s);
+    sb.compare_records(drv, mon, s);
     sb.check_counters(drv, vif, s);
   endfunction
 
@@ -146,8 +147,8 @@ class rxmac_test_base;
     check_segment(seg);
     extra_checks();
     errors += sb.errors + mon.errors;
-    $display("%s: %0d frames compared, %0d latencies checked, %0d items sent", name, sb.checked,
-             sb.lat_checked, drv.frames.size());
+    $display({"%s: %0d frames compared, %0d latencies checked, %0d records (%0d over the",
+              " maximum), %0d items sent"}, name, sb.checked, sb.lat_checked, sb.rec_checked, sb.rec_long, drv.frames.size());
     if (errors != 0 || sb.checked == 0) begin
       $display("FAIL %s: %0d errors", name, errors);
       $fatal(1);

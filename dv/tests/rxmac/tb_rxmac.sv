@@ -48,9 +48,9 @@ module tb_rxmac;
       .cnt_rx_phy_err_o   (vif.cnt_phy),
       .evt_rx_verify_o    (),
       .evt_rx_respond_o   (),
-      .stat_rx_valid_o    (),
-      .stat_rx_len_o      (),
-      .stat_rx_flags_o    (),
+      .stat_rx_valid_o    (vif.stat_rx_valid),
+      .stat_rx_len_o      (vif.stat_rx_len),
+      .stat_rx_flags_o    (vif.stat_rx_flags),
       .evt_mm_assy_err_o  (),
       .evt_mm_smd_err_o   (),
       .evt_mm_assy_ok_o   (),
@@ -86,6 +86,11 @@ module tb_rxmac;
       end
       "rxmac_oversize": begin
         rxmac_test_oversize t;
+        t    = new(test_name, vif);
+        test = t;
+      end
+      "rxmac_jabber": begin
+        rxmac_test_jabber t;
         t    = new(test_name, vif);
         test = t;
       end
