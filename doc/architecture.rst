@@ -309,7 +309,8 @@ check after it opened is ended on the line in error instead (see "TX queue manag
 frame on the host bus excludes the FCS; the framer pads it to 60 bytes and appends the FCS.
 
 Host RX AXI4-Stream: frames start with the destination address; the FCS is delivered
-unless ``MAC_CTRL.FCS_STRIP``. TUSER on the TLAST beat: [13:0] length in bytes as
+unless ``MAC_CTRL.FCS_STRIP`` (with it, a frame cut at the maximum length still delivers
+every octet up to the maximum, and a frame of 4 octets or fewer is not delivered). TUSER on the TLAST beat: [13:0] length in bytes as
 delivered, [24:16] RX status (``VG_RX_STAT_*``), [63:32] the nanoseconds and [95:64] the
 low 32 bits of the seconds of the SFD timestamp, valid when status bit
 ``VG_RX_STAT_TS_VALID`` (TUSER bit 22) is set, else zero (see "Time-stamp unit" under
@@ -578,7 +579,8 @@ RX MAC ``vg_rxmac_top``
   rx_bytes_o[3:0], rx_sof_o, rx_eof_o, rx_len_o[13:0], rx_stat_o[8:0], rx_drop_o``
   (``rx_drop_o`` on ``eof``: see "RX MAC: MAC control decode and quanta timers"); the frame starts
   with the destination address; length and status on ``eof``. Oversize frames are cut at
-  the maximum length (4 octets more with an 802.1Q tag) and flagged. Preemptable frames
+  the maximum length (4 octets more with an 802.1Q tag) and flagged; their FCS is checked
+  over every octet received, and their eof beat waits for the frame's end on the line. Preemptable frames
   are reassembled on context 1 (see "Interfaces of the TSN features").
 * ``cnt_rx_ok_o, cnt_rx_fcs_err_o, cnt_rx_runt_o, cnt_rx_oversize_o, cnt_rx_phy_err_o``
   (read by the unit's own tests; not in the register map); the RX frame record
@@ -1267,12 +1269,13 @@ in bursts the unit's input FIFOs take):
 * RX, from the RX MAC at the end of every frame it receives (both contexts; a reassembled
   frame once): ``stat_rx_valid_o``, ``stat_rx_len_o[13:0]`` (as received, FCS included),
   ``stat_rx_flags_o[VG_STAT_RXF_W-1:0]``: ``FCS_ERR``, ``UNDERSIZE`` (under 64 octets, good
-  FCS), ``FRAGMENT`` (under 64, bad FCS), ``OVERSIZE`` (over the maximum: the RX MAC
-  cuts such a frame at the maximum and does not check its FCS, so the record has
-  ``OVERSIZE`` whatever the FCS and a length of the maximum plus one), ``JABBER`` (never
-  set: a bad-FCS frame over the maximum is not told apart), ``PHY_ERR``, ``LEN_ERR``, ``BCAST``, ``MCAST``,
-  ``CTRL``, ``PAUSE`` (acted on), ``UNSUP_OP``, ``PMAC`` (received by the preemptable MAC),
-  ``REASM_ERR``.
+  FCS), ``FRAGMENT`` (under 64, bad FCS), ``OVERSIZE`` (over the maximum with a good FCS
+  and no PHY error: the RX MAC delivers such a frame up to the maximum but checks its FCS
+  over every octet received, and the record has the length as received, saturating at
+  16383), ``JABBER`` (over the maximum with a bad FCS or a PHY error), ``PHY_ERR``,
+  ``LEN_ERR``, ``BCAST``, ``MCAST``, ``CTRL``, ``PAUSE`` (acted on), ``UNSUP_OP``, ``PMAC``
+  (received by the preemptable MAC), ``REASM_ERR``. An express frame that delivers no beat
+  but had octets (at most 4, with the FCS strip) has a record too.
 * RX queue, from the classifier at the decision on every frame: ``stat_rxq_valid_o``,
   ``stat_rxq_cls_o[2:0]``, ``stat_rxq_len_o[13:0]``, ``stat_rxq_reason_o[1:0]``
   (0 queued, 1 filtered, 2 dropped for room, 3 dropped bad). One reason per frame, in this

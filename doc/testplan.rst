@@ -1530,3 +1530,37 @@ seed 501) in a window of 1000 core cycles during a back-to-back burst and one of
 cycles after every gate has closed, and ``dv/tests/top/vg_activity.py`` prints the value
 changes per core cycle of each unit in both windows (see the power and control unit
 page for the figures).
+
+RX MAC: oversize, jabber and FCS strip
+======================================
+
+Written from the RX MAC unit page ("Frame end and error rules", "End of frame, FCS check
+and FCS strip", "Frame record: oversize and jabber") and RFC 2819 ("Remote Network
+Monitoring Management Information Base", etherStatsOversizePkts and etherStatsJabbers).
+Bench ``tb_rxmac``; the unit model (``dv/tests/rxmac/rxmac_model.svh``) predicts the
+delivered octets, ``rx_len_o``, ``rx_stat_o``, the five counters and the frame record of
+every frame, with the FCS by zlib's crc32 over every octet received.
+
+=====================  ================================================================  ======
+test (make target)     content                                                           status
+=====================  ================================================================  ======
+rxmac_jabber           maxima 64, 71, 333, 1518, 1519, 2000, FCS strip on and off:       pass
+                       frames 1 to 40 octets over the maximum with a good FCS
+                       (oversize), a bit error before the cut, beyond it or in the FCS,
+                       a control character beyond the cut, an end by the next /S/
+                       (jabber), frames around the maximum, gaps of 0 to 5 octets after
+                       the line end, runts of 1 to 4 octets (stripped: no beat, still
+                       counted and recorded) beside cut frames; frames of 16380 to
+                       16389 octets (record length saturated at 16383)
+rxmac_strip,           now also compare every frame record (length, FCS error,           pass
+rxmac_oversize, the    undersize, fragment, oversize, jabber, PHY error)
+other tb_rxmac tests
+=====================  ================================================================  ======
+
+The top-level model (``dv/model/vg_ref_model.sv``, ``vg_stat_model.sv``) follows the same
+rules: a frame over the maximum (4 octets more with an 802.1Q tag) is delivered up to the
+maximum with ``OVERSIZE`` and its FCS status over every octet, and counts in
+etherStatsOversizePkts (good FCS, no /E/) or etherStatsJabbers with its length as
+received; with ``MAC_CTRL.FCS_STRIP`` a frame of at most 4 octets never reaches the
+classifier. The top-level tests that send frames over the maximum are
+``top_gw10_rx_errors`` and ``top_gw25_rx_errors`` (kinds RX_OVER_GOOD and RX_OVER_BAD).

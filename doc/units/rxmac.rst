@@ -33,8 +33,9 @@ module                 function
                        /T/ of the aligned word (s2)
 ``vg_rxmac_track``     mPacket state, octet count against ``cfg_max_frame_len_i`` (+4
                        with a tag), end rules, 802.1Q tag; octet budget and tag of the
-                       preemptable frame kept across its fragments; one s3 word per
-                       aligned word
+                       preemptable frame kept across its fragments; past a cut, the
+                       octets to the line end for the CRC only, counted; one s3 word
+                       per aligned word
 ``vg_rxmac_emit``      CRC-32 (``vg_crc32_d64_next`` with its own state register and the
                        state load of a continuation) over the s3 words, hold register
                        (s4), emit register (s5), CRC strip, last 4 octets of an
@@ -44,6 +45,8 @@ module                 function
                        reassembly of context 1, FCS put back, error ends, verify and
                        respond events, the four MAC merge events, output register (s6)
 ``vg_rxmac_cnt``       the five 32-bit frame counters
+``vg_rxmac_stat``      the RX frame record to the statistics unit (length as received,
+                       oversize or jabber)
 ``vg_rxmac_fc``        MAC control decode, pause quanta timers, Length/Type check and
                        the discard flag on the merge output (s6, combinational on eof)
 ``vg_rxmac_top``       wiring; bad starts gated by ``cfg_rx_en_i``
@@ -106,20 +109,27 @@ On each aligned word of a frame the first control lane ``p`` (0..7, or none) dec
   so far is the room left; a frame whose octets 12-13 are the 802.1Q TPID gets 4 octets
   more (a tagged 1522-octet frame is not oversize at the default 1518). For a preemptable
   frame the room is kept across its fragments (the mCRC octets are not frame octets). A
-  word with more octets than the room is cut to the room, the frame ends with
-  ``VG_RX_STAT_OVERSIZE``, and the rest of the frame on the line is discarded up to its
-  first control character (jabber). A frame of exactly the maximum is not oversize.
+  word with more octets than the room is cut to the room: the delivered frame ends there
+  with ``VG_RX_STAT_OVERSIZE``. The rest of the frame on the line, up to its first
+  control character (its line end), is not delivered, but its octets go on into the CRC
+  and are counted, and the cut frame's eof beat waits in the hold register until the
+  line end (below). A frame of exactly the maximum is not oversize.
 * ``VG_RX_STAT_RUNT``: fewer than 64 octets received, FCS included.
-* ``VG_RX_STAT_FCS_ERR``: the CRC-32 state after every delivered octet (FCS included)
-  is not ``VG_CRC32_RESIDUE``. It is reported for every frame, also the cut and the
-  PHY-error ones, whose last octets are not an FCS.
+* ``VG_RX_STAT_FCS_ERR``: the CRC-32 state after every octet received (FCS included) is
+  not ``VG_CRC32_RESIDUE``. For a cut frame that is every octet up to its line end, beyond
+  the cut too, so the flag tells a frame over the maximum with a good FCS from one with a
+  bad FCS. It is reported for every frame, also the PHY-error ones, whose last octets are
+  not an FCS.
+* ``VG_RX_STAT_PHY_ERR`` on a cut frame: its line end is a control character other than
+  /T/ (or a new /S/ with no /T/).
 * ``VG_RX_STAT_VLAN``: octets 12-13 are the 802.1Q TPID 0x8100.
 * A frame that ends before its first octet (/T/ or /E/ right after the SFD) delivers no
   beat; it is counted (runt, or PHY error).
 
 Counters: each frame delivered without ``VG_RX_STAT_REASM_ERR`` (express, or a completed
 preemptable frame) increments exactly one counter, the first of: PHY error, oversize,
-runt, FCS error, good (``cnt_rx_ok_o``). Bad starts add to ``cnt_rx_phy_err_o`` (unknown
+runt, FCS error, good (``cnt_rx_ok_o``); an express frame that delivers no beat (no octet,
+or at most 4 with the FCS strip) is counted likewise (runt, or PHY error). Bad starts add to ``cnt_rx_phy_err_o`` (unknown
 SMD values with ``cfg_pmac_en_i``: to ``evt_mm_smd_err_o``). Preemptable frames that end
 in a reassembly error, verify and respond mPackets and
 discarded mPackets are counted in the MAC merge events only.
@@ -148,10 +158,21 @@ end, n = 5..7 octets        leaves, not eof                  held as eof, n (str
 ==========================  ===============================  ============================
 
 A frame of one word with ``n`` octets is held as eof with ``n`` (strip and ``n`` > 4:
-``n`` - 4); a frame of at most four octets keeps them when stripping, as there is nothing
-else to remove them from. ``rx_len_o`` is the delivered length: the octets received, minus
-4 when the FCS was stripped. Oversize frames are stripped like others (length
-``cfg_max_frame_len_i`` - 4).
+``n`` - 4). With the strip, an express frame of at most 4 octets consists of FCS octets
+only: it delivers no beat (the classifier never sees it) and ends like a frame without an
+octet (``zero_o``): it is counted as a runt (or a PHY error) and has its frame record
+(below). ``rx_len_o`` is the delivered length: the octets received, minus 4 when the FCS
+was stripped.
+
+Cut frames. A frame cut at the maximum is never stripped: its FCS is beyond the cut, so
+it delivers every octet up to the cut, ``rx_len_o`` = ``cfg_max_frame_len_i`` (+4 with a
+tag), with the FCS strip on or off. Its eof beat (the word holding the maximum's last
+octet, or the full held beat before a cut word of no octet) stays in the hold register
+while the tracker sends the rest of the frame to the CRC only, and leaves one cycle after
+the line end's s3 word, through the late path below, so its ``VG_RX_STAT_FCS_ERR`` is the
+result over every octet received; a PHY error of the line end is added to its status. A
+word that holds both the cut and the line end ends both at once (no wait). The next
+frame can start right after the line end, as after any frame.
 
 The CRC result is computed in s5 from the CRC state and goes with the s5 beat to the
 merge. An eof beat that leaves the hold register in the cycle of its end word reaches s5
@@ -176,7 +197,7 @@ the common CRC cell without its register, so the emit stage holds its own state 
 with this load.
 
 Beats of an mPacket leave on consecutive cycles: every beat spends exactly one cycle in
-s4.
+s4, but the eof beat of a cut frame, which waits there for the line end.
 
 MAC merge receive
 =================
@@ -223,7 +244,7 @@ An error end adds one to ``evt_mm_assy_err_o`` (aMACMergeFrameAssErrorCount) onc
 and, if some of the frame's beats were delivered, sends one context-1 eof beat of 0
 octets with ``VG_RX_STAT_REASM_ERR`` (and the fragment's status bits); the classifier drops
 that frame. An error end that waits for a free cycle (a fault) takes the first cycle with
-no beat while no fragment is being received; an SMD-S while open uses the cycle before the
+no beat while no mPacket is being received; an SMD-S while open uses the cycle before the
 SMD-S's first beat (the merge sees it one cycle ahead from the hold stage).
 
 Realignment. The merge keeps, for context 1, the octets of the open frame that do not fill
@@ -276,7 +297,41 @@ priorities that ``cfg_fc_prio_class_i`` maps to ``c``, registered (3 cycles afte
 beat); ``evt_fc_pause_o`` one cycle after a frame acted on. The fields of a frame are read
 by the registered load one cycle after its eof; the next frame's fields arrive at least 3
 cycles later (its /T/, preamble and two beats), so they cannot overwrite them first.
-=======
+
+Frame record: oversize and jabber (``vg_rxmac_stat``)
+======================================================
+
+One record per frame to the statistics unit (architecture, "Statistics unit", frame
+records), one cycle after its eof beat on the output stream (both contexts; a reassembled
+frame once):
+
+* length: the octets as received, destination address to FCS: the delivered length, plus
+  4 when the FCS was stripped (the strip setting taken per context at the frame's sof
+  beat); for a cut frame the delivered length plus the octets beyond the cut
+  (``ovs_ext_o`` of the emit stage, held from the cut frame's line end until the next cut
+  frame's), saturating at 16383, the record width;
+* size classes, RFC 2819 ("Remote Network Monitoring Management Information Base",
+  objects etherStatsUndersizePkts, etherStatsFragments, etherStatsOversizePkts and
+  etherStatsJabbers), with the maximum of ``cfg_max_frame_len_i`` in place of 1518
+  octets: ``UNDERSIZE`` under 64 octets with a good FCS, ``FRAGMENT`` under 64 with a bad
+  one; ``OVERSIZE`` a cut frame with a good FCS (over every octet received) and no PHY
+  error, ``JABBER`` a cut frame with a bad FCS or a PHY error at its line end (the
+  standard's FCS errors; on the 64-bit XGMII a frame is always a whole number of octets,
+  so there is no alignment error);
+* ``FCS_ERR``, ``PHY_ERR``, ``LEN_ERR``, ``CTRL``, ``PAUSE``, ``UNSUP_OP``, ``BCAST``,
+  ``MCAST``, ``PMAC``, ``REASM_ERR`` as the architecture gives them.
+
+An express frame that delivers no beat but had octets (1 to 4, with the FCS strip) is
+recorded from the emit stage's ``zero_o`` event (length, FCS result, PHY error; no
+address, so neither broadcast nor multicast). That event is taken a few cycles earlier
+in the pipeline than the eof beats, so its record may come before the record of the frame
+ahead of it (or, when both fall in one cycle, one cycle after that eof record, from a
+one-entry wait register): records are counted, not ordered. A frame with no octet has no record.
+
+For a preemptable frame cut at the maximum the record comes with its reassembly-error
+beat, and its length is that beat's length (the reassembled octets) plus the octets of
+the cut fragment beyond the cut.
+
 RX timestamps
 =============
 
@@ -309,7 +364,8 @@ s6           ``rx_*_o`` registers (merge output)
 ===========  =====================================================================
 
 Latency: 6 cycles from the XGMII word holding a beat's last octet to that beat on
-``rx_data_o`` for express frames and for context-1 beats whose octets come from one beat
+``rx_data_o`` (for the eof beat of a cut frame: from the word of the frame's line end)
+for express frames and for context-1 beats whose octets come from one beat
 (measured by the unit tests, ``make test-rxmac_good``, which check it on every frame of
 16 octets or more: /S/ on lane 0 in cycle 8, first data word in cycle 9, sof beat in cycle
 15). For a frame with /S/ on lane 4 the first beat's octets span two input words and the
@@ -326,8 +382,8 @@ Checkers
 frame starts, bytes 1..8 and below 8 only on eof, 0 octets only on a context-1 eof with
 the reassembly status, ``rx_len_o`` equal to the octets delivered in that context and not
 above the maximum (+4 tagged) once it has been stable for longer than a frame; express
-frames on consecutive cycles, so contexts interleave only between express frames; no
-reassembly status on context 0), ``vg_rxmac_merge_chk`` (the last octets of a completed
+frames on consecutive cycles but for the last beat of a cut frame, so contexts
+interleave only between express frames; no reassembly status on context 0), ``vg_rxmac_merge_chk`` (the last octets of a completed
 frame and error ends use cycles without an incoming beat; a reassembly-error eof moves
 the reassembly error event in the same cycle; a counted completed reassembly delivers its good
 eof within 3 cycles; ``evt_mm_frag_rx_o`` pulses only after an SMD-C mPacket,
@@ -336,7 +392,9 @@ one each; verify and respond events are one-cycle pulses, never together),
 ``vg_rxmac_align_chk`` (exclusive starts), ``vg_rxmac_track_chk`` (a start ends the open
 mPacket, word octets, partial words end an mPacket, no length wrap) and
 ``vg_rxmac_emit_chk`` (a held beat sees a word of its mPacket, held beats are full, the
-late CRC path only on eof) and ``vg_rxmac_fc_chk`` (status bits 0..6 passed on, MAC_CTRL
+late CRC path only on eof, a cut frame's waiting eof beat sees no delivered word),
+``vg_rxmac_stat_chk`` (a record after every eof beat with octets, a waiting record never
+overwritten, at most one of oversize, jabber, undersize and fragment) and ``vg_rxmac_fc_chk`` (status bits 0..6 passed on, MAC_CTRL
 only on express frames, LEN_ERR only without another error, a discard only for a MAC
 control frame and always for an unsupported opcode, a frame acted on is a good 64-octet
 MAC control frame, ``evt_fc_pause_o`` exactly one cycle after each, a priority starts a
@@ -351,6 +409,19 @@ Lint (Verilator ``-Wall``, slang ``-Wextra -Werror``, both configurations), ``ma
 the six RX MAC unit tests (``make test-rxmac_good`` ... ``test-rxmac_reset``, all pass;
 they run with ``cfg_pmac_en_i`` = 0, where SMD-S, SMD-C and SMD-V starts are discarded),
 ``make test-tb_vg_crc32_d64`` (pass) and the top-level tests listed in the README.
+
+Oversize, jabber and FCS strip (``make test-rxmac_jabber``, pass): maxima of 64, 71, 333,
+1518, 1519 and 2000 with the FCS strip on and off, frames 1 to 40 octets over the maximum
+with a good FCS, a bit error before the cut, beyond it or in the FCS, a control character
+beyond the cut, an end by the next /S/, frames around the maximum, gaps of 0 to 5 octets
+after a cut frame, runts of 1 to 4 octets right before and after cut frames, and four
+frames of 16380 to 16389 octets (record length saturated at 16383); delivered octets,
+``rx_len_o``, ``rx_stat_o``, the five counters and every frame record compared with the
+unit model (zlib crc32 over every octet received): 417 records over the maximum, 279 of
+them jabbers. Every ``tb_rxmac`` test now also compares the frame records (length and
+the FCS error, undersize, fragment, oversize, jabber and PHY error flags) with the model,
+in order but for a swap of neighbours; all pass. With the jabber flag reduced to a bad FCS
+(the PHY-error term of ``vg_rxmac_stat.v`` removed for one run) ``rxmac_jabber`` fails.
 
 The mPacket unit tests written from this page (``make test-rxmac_mpkt_good``,
 ``test-rxmac_mpkt_errors``, ``test-rxmac_mpkt_verify``, with their transaction-level MAC
@@ -398,6 +469,15 @@ control: 9,942 cells, the same register-to-register path.
 
 Known weaknesses
 ================
+
+* The eof beat of a cut frame waits for the frame's line end: a line that sends data
+  octets without any control character holds it for as long (nothing else can arrive in
+  that time, so no other frame is delayed).
+* The record length of a cut preemptable frame is the reassembled octets plus those of
+  the cut fragment beyond the cut; only express frames are tested cut
+  (``rxmac_jabber``).
+* With the FCS strip a preemptable frame of at most 4 octets keeps its octets (it ends in
+  a reassembly error); only express frames of that size deliver nothing.
 
 * The eof decisions of ``vg_rxmac_fc`` (the Length/Type compares: a 14-bit add and two
   16-bit compares; the acted-on and discard flags) are combinational between the merge's

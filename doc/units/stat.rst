@@ -52,8 +52,7 @@ n   counter                               counts
 18  etherStatsUndersizePkts               RX ``UNDERSIZE``
 19  etherStatsFragments                   RX ``FRAGMENT``
 20  etherStatsOversizePkts                RX ``OVERSIZE``
-21  etherStatsJabbers                     RX ``JABBER`` (the RX MAC never sets it: see
-                                          the architecture's RX record)
+21  etherStatsJabbers                     RX ``JABBER``
 22  RX 64 octets                          RX, len = 64
 23  RX 65..127                            RX, len in range
 24  RX 128..255

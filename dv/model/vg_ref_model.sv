@@ -202,25 +202,27 @@ class vg_ref_model;
     vg_fc_model::fc_kind_e       fk;
     bit                          ctrl;
     bit                          lerr;
+    // the maximum length allows 4 more octets behind an 802.1Q tag
+    int                          lim = cfg.max_frame_len + (l.is_vlan() ? 4 : 0);
     if (!cfg.rx_en) return null;
     stat.max_frame_len = cfg.max_frame_len;
     stat.fcs_strip     = cfg.fcs_strip;
     r = l.copy();
     fk = fc.decode(l.data, fcs_good && !l.line_err);
-    ctrl = vg_fc_model::is_ctrl(l.data) && fcs_good && !l.line_err && n >= 64 &&
-        n <= cfg.max_frame_len;
+    ctrl = vg_fc_model::is_ctrl(l.data) && fcs_good && !l.line_err && n >= 64 && n <= lim;
     lerr = !vg_fc_model::is_ctrl(l.data) && len_error(l.data);
-    if (n > cfg.max_frame_len) begin
+    // A frame over the maximum is delivered up to the maximum (RX MAC unit page, "Frame end
+    // and error rules"); its FCS is checked over every octet received.
+    if (n > lim) begin
       st[2] = 1;  // VG_RX_STAT_OVERSIZE: cut at the maximum length
-      while (r.data.size() > cfg.max_frame_len) void'(r.data.pop_back());
-    end else if (!fcs_good) st[0] = 1;  // VG_RX_STAT_FCS_ERR
+      while (r.data.size() > lim) void'(r.data.pop_back());
+    end
+    if (!fcs_good) st[0] = 1;  // VG_RX_STAT_FCS_ERR
     if (n < 64) st[1] = 1;  // VG_RX_STAT_RUNT
     if (l.line_err) begin
       st[3]               = 1;  // VG_RX_STAT_PHY_ERR
       r.rx_stat_ignore[0] = 1;  // the octets under /E/ decide the FCS status
     end
-    // the FCS status of a frame cut at the maximum is the RX MAC's reading
-    if (n > cfg.max_frame_len) r.rx_stat_ignore[0] = 1;
     if (l.is_vlan()) st[5] = 1;  // VG_RX_STAT_VLAN
     if (ctrl && cfg.fc_ctrl_deliver) st[7] = 1;  // VG_RX_STAT_MAC_CTRL
     if (lerr && (st & 9'h1F) == 0) st[8] = 1;  // VG_RX_STAT_LEN_ERR
@@ -230,10 +232,13 @@ class vg_ref_model;
       if (st[0]) c_rx_fcs_err++;
       if (st[1]) c_rx_runt++;
       if (st[2]) c_rx_oversize++;
-      if (l.line_err && n >= 64 && n <= cfg.max_frame_len) rx_phy_err_frames++;
+      if (l.line_err && n >= 64 && n <= lim) rx_phy_err_frames++;
       stat.rx_frame(l.data, fcs_good && !l.line_err, l.line_err, st[8], ctrl,
                     fk == vg_fc_model::FC_ACTED, fk == vg_fc_model::FC_UNSUP);
     end
+    // With the FCS strip an express frame of 4 octets or fewer delivers nothing: it never
+    // reaches the classifier (RX MAC unit page, "End of frame, FCS check and FCS strip").
+    if (cfg.fcs_strip && n <= 4) return null;
     // The classifier's drop reasons take precedence in this order (architecture, "Statistics
     // unit"): address filter, then bad frame (a consumed MAC control frame among them).
     if (!filter_pass(l.data)) begin

@@ -250,16 +250,18 @@ class vg_stat_model;
     int lim = max_frame_len + ((n >= 14 && d[12] == 8'h81 && d[13] == 8'h00) ? 4 : 0);
     bit runt = n < 64;
     bit over = n > lim;
-    // A frame over the maximum is cut there (architecture, "Statistics unit"): its FCS is
-    // not checked, it is oversize (never a jabber) and counts the maximum plus one octet.
-    int nc = over ? lim + 1 : n;
+    // A frame over the maximum (architecture, "Statistics unit", RX record): its length as
+    // received, saturating at the record's 16383; oversize with a good FCS, a jabber with a
+    // bad one or a PHY error (RFC 2819, "etherStatsOversizePkts", "etherStatsJabbers").
+    int nc = (n > 16383) ? 16383 : n;
     int h = hist_bin(nc);
     inc(b, RX_ALL_PKTS);
     inc(b, RX_ALL_OCTETS, nc);
     if (h >= 0) inc(b, RX_HIST + h);
     if (runt && fcs_good) inc(b, RX_UNDERSIZE);
     if (runt && !fcs_good) inc(b, RX_FRAGMENT);
-    if (over) inc(b, RX_OVERSIZE);
+    if (over && fcs_good && !phy_err) inc(b, RX_OVERSIZE);
+    if (over && !(fcs_good && !phy_err)) inc(b, RX_JABBER);
     if (over) inc(b, RX_TOO_LONG);
     if (!runt && !over && !fcs_good && !phy_err) inc(b, RX_FCS_ERR);
     if (phy_err) inc(b, RX_PHY_ERR);

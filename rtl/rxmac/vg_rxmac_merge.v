@@ -211,12 +211,14 @@ module vg_rxmac_merge (
   wire flushing = (fl_cnt_q != 4'd0);
   wire       vr_good = i_vld_i && i_eof_i && (mode == M_DROP) && k_vr && cfg_pmac_en_i &&
       i_mp_i[MP_VR] && i_mcrc_ok_i && !(|(i_stat_i & STAT_CUT));
-  wire mid_pm = in_mp_q && (mode_q == M_PM);  // a fragment is being received
 
+  // A fault closes the open frame in a free cycle outside any mPacket: the eof beat of a
+  // cut express frame may wait for the frame's line end, and a context-1 beat must not
+  // come between the beats of an express frame.
   always @* begin
     close_now = open_q && ((i_nxt_start_i) || (i_vld_i && i_sof_i && sof_close) ||
                            z_start || z_cont ||
-                           (fault_q && !mid_pm && !i_vld_i && !flushing));
+                           (fault_q && !in_mp_q && !i_vld_i && !flushing));
   end
 
   always @* begin
