@@ -1551,7 +1551,8 @@ rxmac_jabber           maxima 64, 71, 333, 1518, 1519, 2000, FCS strip on and of
                        (jabber), frames around the maximum, gaps of 0 to 5 octets after
                        the line end, runts of 1 to 4 octets (stripped: no beat, still
                        counted and recorded) beside cut frames; frames of 16380 to
-                       16389 octets (record length saturated at 16383)
+                       16389 octets (record length saturated at 16383); resets while a
+                       cut frame's last beat waits
 rxmac_strip,           now also compare every frame record (length, FCS error,           pass
 rxmac_oversize, the    undersize, fragment, oversize, jabber, PHY error)
 other tb_rxmac tests

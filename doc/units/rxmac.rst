@@ -415,9 +415,10 @@ Oversize, jabber and FCS strip (``make test-rxmac_jabber``, pass): maxima of 64,
 with a good FCS, a bit error before the cut, beyond it or in the FCS, a control character
 beyond the cut, an end by the next /S/, frames around the maximum, gaps of 0 to 5 octets
 after a cut frame, runts of 1 to 4 octets right before and after cut frames, and four
-frames of 16380 to 16389 octets (record length saturated at 16383); delivered octets,
+frames of 16380 to 16389 octets (record length saturated at 16383), two resets while a
+cut frame's last beat waits for its line end; delivered octets,
 ``rx_len_o``, ``rx_stat_o``, the five counters and every frame record compared with the
-unit model (zlib crc32 over every octet received): 417 records over the maximum, 279 of
+unit model (zlib crc32 over every octet received): 427 records over the maximum, 279 of
 them jabbers. Every ``tb_rxmac`` test now also compares the frame records (length and
 the FCS error, undersize, fragment, oversize, jabber and PHY error flags) with the model,
 in order but for a swap of neighbours; all pass. With the jabber flag reduced to a bad FCS
@@ -461,7 +462,11 @@ the unit level: a MAC control frame on the preemptable context (never acted on, 
 construction), ``cfg_fcs_strip_i`` changing inside a frame.
 
 Synthesis (``make synth-unit-rxmac``, Yosys onto ASAP7 RVT, OpenSTA at the slow corner,
-before placement), with ``vg_rxmac_fc``: 12,459 cells, worst register-to-register setup
+before placement), with the oversize and jabber path (CRC past the cut, the waiting eof
+beat, the record's length sum): 13,226 cells, worst register-to-register setup slack
+1,612.5 ps at the 2,560 ps core clock (13 logic levels, from the merge's output status to
+a frame counter), worst path through the ports 848.1 ps (``cfg_fc_rx_pfc_en_i`` to
+``stat_rx_pause_o``). Earlier, with ``vg_rxmac_fc``: 12,459 cells, worst register-to-register setup
 slack 1,587 ps at the 2,560 ps core clock (13 logic levels, from the merge's output valid
 to a frame counter, as before the flow control), worst path through the ports 832 ps
 (``cfg_fc_rx_pfc_en_i`` to ``stat_rx_pause_o``, the eof decision, 5 levels). Before the flow

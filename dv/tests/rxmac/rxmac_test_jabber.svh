@@ -5,9 +5,9 @@
 // frame ended by the next /S/; tagged frames; frames past the record's 14-bit length
 // (saturated); the next frame right after the line end (gap 0 to 5); FCS strip on and
 // off (a cut frame keeps every octet up to the cut); runts of 1 to 4 octets with the
-// strip (no beat, still recorded) right before and after cut frames. Delivered octets,
-// rx_len_o, rx_stat_o, the five counters and every frame record are checked against the
-// model (zlib crc32 for the FCS).
+// strip (no beat, still recorded) right before and after cut frames; a reset while a cut
+// frame's last beat waits. Delivered octets, rx_len_o, rx_stat_o, the five counters and
+// every frame record are checked against the model (zlib crc32 for the FCS).
 class rxmac_test_jabber extends rxmac_test_base;
   function new(string name, virtual rxmac_if vif);
     super.new(name, vif);
@@ -56,6 +56,25 @@ class rxmac_test_jabber extends rxmac_test_base;
       if (i % 2) f.data[9000] ^= 8'h01;
       send(f);
       send(frame(64 + ($urandom % 64), 1'b1, 0, -1));
+    end
+    // reset while a cut frame's last beat waits for the line end; the next segment is exact
+    drain();
+    set_cfg(1'b1, 200, 1'b0);
+    cycles(10);
+    for (int r = 0; r < 2; r++) begin
+      rxmac_frame x = frame(1200, 1'b1, 12, r ? 4 : 0);
+      send(frame(300, 1'b1, -1, -1));
+      send(x);
+      for (int i = 0; i < 10; i++) begin
+        rxmac_frame f = frame(64 + ($urandom % 400), 1'b1);
+        f.seg = seg + 1;
+        send(f);
+      end
+      wait_pos(x.s_pos + 700);
+      x.ignore = 1'b1;
+      check_segment(seg);
+      reset_dut(3 + r);
+      drain();
     end
   endtask
 
