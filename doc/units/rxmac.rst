@@ -423,6 +423,11 @@ them jabbers. Every ``tb_rxmac`` test now also compares the frame records (lengt
 the FCS error, undersize, fragment, oversize, jabber and PHY error flags) with the model,
 in order but for a swap of neighbours; all pass. With the jabber flag reduced to a bad FCS
 (the PHY-error term of ``vg_rxmac_stat.v`` removed for one run) ``rxmac_jabber`` fails.
+With these changes ``make test`` ran all 227 tests: 220 pass and the 7 listed in
+``dv/tests/known_failures.txt`` fail as before (``top_gw10_rx_errors`` and
+``top_gw25_rx_errors`` still only on the class-0 RX octets queued; their 93 and 98 frames
+over the maximum, with good and bad FCS, match the model in etherStatsOversizePkts and
+etherStatsJabbers).
 
 The mPacket unit tests written from this page (``make test-rxmac_mpkt_good``,
 ``test-rxmac_mpkt_errors``, ``test-rxmac_mpkt_verify``, with their transaction-level MAC

@@ -8,8 +8,8 @@
 // beyond the cut, saturating at 16383), and the flags of vg_stat_pkg.vh from the RX status
 // (FCS error; a runt is undersize with a good FCS, a fragment with a bad one; a cut frame
 // is oversize with a good FCS and no PHY error, otherwise a jabber; PHY error; reassembly
-// error), the group and broadcast bits of the destination address (taken per context at
-// its sof beat) and the context (PMAC); MAC control and length error from the MAC control
+// error), the group and broadcast bits of the destination address and cfg_fcs_strip_i
+// (both taken per context at its sof beat) and the context (PMAC); MAC control and length error from the MAC control
 // decode's status bits, PAUSE (acted on) and unsupported opcode from its eof flags. An
 // express frame that delivers no beat but had octets (at most 4, stripped) is recorded
 // from zero_i, one cycle later when an eof record takes the same cycle.
