@@ -909,6 +909,12 @@ module vg_mac_top #(
   wire [ 2:0] txfr_sfd_cls;
   wire [ 2:0] txfr_sfd_kind;
 
+  // One-step Sync: the framer's early start-of-frame event and the fraction of the egress
+  // time (the time returns 3 cycles after the event, with the frame's beat 2 in the framer)
+  wire        txfr_evt_sof;
+  wire        txfr_sof_off4;
+  wire [15:0] tsu_tx_time_frac;
+
   // Time stamping: one-step Sync, the egress time of every start-of-frame event to the framer
   wire        cfg_ptp_onestep_en;
   wire        tsu_tx_time_valid;
@@ -954,6 +960,7 @@ module vg_mac_top #(
       .tx_time_valid_i (tsu_tx_time_valid),
       .tx_time_sec_i   (tsu_tx_time_sec),
       .tx_time_ns_i    (tsu_tx_time_ns),
+      .tx_time_frac_i  (tsu_tx_time_frac),
       .rs_tx_rf_i      (rs_tx_rf),
       .rs_tx_idle_i    (rs_tx_idle),
       .evt_sfd_o       (txfr_evt_sfd),
@@ -962,6 +969,8 @@ module vg_mac_top #(
       .sfd_tsid_o      (txfr_sfd_tsid),
       .sfd_cls_o       (txfr_sfd_cls),
       .sfd_kind_o      (txfr_sfd_kind),
+      .evt_sof_o       (txfr_evt_sof),
+      .sof_off4_o      (txfr_sof_off4),
       .sts_idle_o      (pwr_idle[PWR_U_TXFR]),
       .evt_ts_drop_o   (txfr_evt_ts_drop),
       .ts_drop_tsid_o  (txfr_ts_drop_tsid),
@@ -1624,6 +1633,9 @@ module vg_mac_top #(
       .tx_time_valid_o     (tsu_tx_time_valid),
       .tx_time_sec_o       (tsu_tx_time_sec),
       .tx_time_ns_o        (tsu_tx_time_ns),
+      .evt_sof_i           (txfr_evt_sof),
+      .sof_off4_i          (txfr_sof_off4),
+      .tx_time_frac_o      (tsu_tx_time_frac),
       .tx_delay_i          (pcstx_tx_delay),
       .tx_delay_valid_i    (pcstx_tx_delay_valid),
       .cfg_rx_en_i         (cfg_ptp_rx_en),

@@ -4,6 +4,7 @@
 // vg_tsu_top: time-stamp unit. PTP clock (vg_tsu_clk), PPS and periodic output
 // (vg_tsu_pps), capture of the asynchronous strobe (vg_tsu_cap), two-step TX timestamp
 // completions (vg_tsu_txts) toward the host and RX SFD timestamps (vg_tsu_rxts).
+// The early egress time for one-step Sync (vg_tsu_txtime) from the framer's evt_sof_i.
 // Latency: set/adjust 5 cycles to ptp_*_o; increment change from the step 3 cycles later;
 // PPS/periodic edge 2 cycles after the edge time; capture and completion: see the modules
 // and the unit page.
@@ -74,10 +75,14 @@ module vg_tsu_top #(
     // ---- TX delay measured by the PCS transmitter (core, quasi-static) ----
     input  wire [ 11:0] tx_delay_i,            // 1/64 core cycle, scr_blk_q to the PMA
     input  wire         tx_delay_valid_i,
-    // ---- egress time of every TX start-of-frame event, for one-step (core) ----
-    output wire         tx_time_valid_o,       // 3 cycles after evt_sfd_i
+    // ---- early TX start-of-frame event from the framer, for one-step (core) ----
+    input  wire         evt_sof_i,             // s1 preamble slot: 2 or 3 cycles before SFD
+    input  wire         sof_off4_i,            // the frame starts at lane offset 4
+    // ---- egress time of every early start-of-frame event, for one-step (core) ----
+    output wire         tx_time_valid_o,       // 3 cycles after evt_sof_i
     output wire [ 47:0] tx_time_sec_o,
     output wire [ 29:0] tx_time_ns_o,
+    output wire [ 15:0] tx_time_frac_o,        // fraction of a ns, 2^-16 ns
     // ---- RX timestamps (core) ----
     input  wire         cfg_rx_en_i,           // RX start events are timestamped
     input  wire [ 15:0] cfg_ingress_lat_ns_i,  // MDI to the PMA interface, ns
@@ -195,7 +200,11 @@ module vg_tsu_top #(
 
   // ---- TX completions ----
   // Dropped completions (FIFO full): no port; the bound checker reads u_txts.evt_cpl_drop_o.
-  wire unused_cpl_drop;
+  wire        unused_cpl_drop;
+  // The egress time at the SFD event: one-step takes it from u_txtime instead.
+  wire        unused_sfd_time_valid;
+  wire [47:0] unused_sfd_time_sec;
+  wire [29:0] unused_sfd_time_ns;
 
   vg_tsu_txts #(
       .DEPTH(CPL_DEPTH)
@@ -227,9 +236,31 @@ module vg_tsu_top #(
       .m_axis_ts_tready_i (m_axis_ts_tready_i),
       .evt_ts_avail_o     (evt_ts_avail_o),
       .evt_cpl_drop_o     (unused_cpl_drop),
+      .tx_time_valid_o    (unused_sfd_time_valid),
+      .tx_time_sec_o      (unused_sfd_time_sec),
+      .tx_time_ns_o       (unused_sfd_time_ns)
+  );
+
+  // ---- one-step: egress time from the early start-of-frame event ----
+  // The one-step rewrite needs the time before the SFD event; vg_tsu_txtime gives the same
+  // sum from the early event, so the completion's own copy of the time is not used.
+  vg_tsu_txtime u_txtime (
+      .clk_i              (clk_core_i),
+      .rst_ni             (rst_core_ni),
+      .cfg_egress_lat_ns_i(cfg_egress_lat_ns_i),
+      .ptp_sec_i          (clk_sec),
+      .ptp_ns_i           (clk_ns),
+      .ptp_frac_i         (clk_frac),
+      .incr_ns_i          (incr_ns),
+      .incr_frac_i        (incr_frac),
+      .tx_delay_i         (tx_delay_i),
+      .tx_delay_valid_i   (tx_delay_valid_i),
+      .evt_sof_i          (evt_sof_i),
+      .sof_off4_i         (sof_off4_i),
       .tx_time_valid_o    (tx_time_valid_o),
       .tx_time_sec_o      (tx_time_sec_o),
-      .tx_time_ns_o       (tx_time_ns_o)
+      .tx_time_ns_o       (tx_time_ns_o),
+      .tx_time_frac_o     (tx_time_frac_o)
   );
 
   // ---- RX timestamps (the increment is zero while the clock stands, as for captures) ----

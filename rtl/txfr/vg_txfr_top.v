@@ -5,7 +5,7 @@
 // core cycle: /S/ and preamble with the SFD (or SMD and fragment count), the frame octets
 // padded with zeros to 60 when cfg_pad_en_i, the FCS (or mCRC) from vg_crc32_d64, /T/,
 // then the inter-packet gap by deficit idle count, /S/ on lane 0 or 4 only. Stages:
-// vg_txfr_slot (slot schedule, s1), vg_txfr_onestep (one-step Sync originTimestamp, in
+// vg_txfr_slot (slot schedule, s1), vg_txfr_onestep (one-step Sync rewrite, in
 // s1), vg_txfr_fcs (CRC, s2, FCS append), vg_txfr_xgmii
 // (lane offset, remote fault ordered sets, output registers), vg_txfr_sfd (start-of-frame
 // event: evt_sfd_o while the word with the SFD/SMD is on xgmii_txd_o).
@@ -46,11 +46,13 @@ module vg_txfr_top (
     input  wire        cfg_tx_en_i,
     input  wire        cfg_pad_en_i,
     input  wire [ 4:0] cfg_ipg_bytes_i,
-    input  wire        cfg_onestep_en_i,  // one-step Sync: originTimestamp inserted
-    // egress time of every start-of-frame event from the time-stamp unit (one-step)
+    input  wire        cfg_onestep_en_i,  // one-step Sync: egress time inserted
+    // egress time of every early start-of-frame event from the time-stamp unit (one-step),
+    // 3 cycles after evt_sof_o
     input  wire        tx_time_valid_i,
     input  wire [47:0] tx_time_sec_i,
     input  wire [29:0] tx_time_ns_i,
+    input  wire [15:0] tx_time_frac_i,    // fraction of a ns, 2^-16 ns
     // reconciliation sublayer requests
     input  wire        rs_tx_rf_i,
     input  wire        rs_tx_idle_i,
@@ -61,6 +63,9 @@ module vg_txfr_top (
     output wire [ 7:0] sfd_tsid_o,
     output wire [ 2:0] sfd_cls_o,
     output wire [ 2:0] sfd_kind_o,
+    // early start-of-frame event for the time-stamp unit (one-step egress time)
+    output wire        evt_sof_o,         // s1 preamble slot: evt_sfd_o 2 or 3 cycles later
+    output wire        sof_off4_o,        // the frame starts at lane offset 4 (3 cycles)
     // idle: no beat offered or taken, no frame in the pipeline, idle words on the XGMII, no
     // link fault signalling, no event pending (power control)
     output wire        sts_idle_o,
@@ -88,7 +93,8 @@ module vg_txfr_top (
   wire        s1_off4;
   wire [ 3:0] s1_bytes;
   wire [63:0] s1_data;
-  wire [63:0] s1_data_os;  // with a one-step Sync's originTimestamp
+  wire [63:0] s1_data_os;  // with a one-step Sync's correctionField and originTimestamp
+  wire        os_la_valid;  // one-step look-ahead: the slot takes a beat in this cycle
   wire        rf;
   wire        s1_tsreq;
   wire [ 7:0] s1_tsid;
@@ -163,6 +169,7 @@ module vg_txfr_top (
   );
 
   assign evt_ts_drop_o = evt_fault_drop & drop_tsreq;
+  assign os_la_valid   = mac_valid_i & mac_ready_o;
 
   vg_txfr_onestep u_onestep (
       .clk_i           (clk_core_i),
@@ -176,8 +183,17 @@ module vg_txfr_top (
       .tx_time_valid_i (tx_time_valid_i),
       .tx_time_sec_i   (tx_time_sec_i),
       .tx_time_ns_i    (tx_time_ns_i),
+      .tx_time_frac_i  (tx_time_frac_i),
+      .la_valid_i      (os_la_valid),
+      .la_eof_i        (mac_eof_i),
+      .la_bytes_i      (mac_bytes_i),
+      .la_data_i       (mac_data_i),
       .s1_data_o       (s1_data_os)
   );
+
+  // ---- early start-of-frame event: every s1 preamble slot (registered in the slot) ----
+  assign evt_sof_o  = s1_pre;
+  assign sof_off4_o = s1_off4;
 
   vg_txfr_stat u_stat (
       .clk_i           (clk_core_i),

@@ -68,3 +68,12 @@ bind vg_tsu_errq vg_tsu_errq_chk #(
     .ts_err_tsid_o(ts_err_tsid_o),
     .ts_err_cls_o (ts_err_cls_o)
 );
+
+// Binds the early egress time checker (one-step) to its module, by module name.
+bind vg_tsu_txtime vg_tsu_txtime_chk u_vg_tsu_txtime_chk (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .evt_sof_i      (evt_sof_i),
+    .tx_time_valid_o(tx_time_valid_o),
+    .tx_time_ns_o   (tx_time_ns_o)
+);

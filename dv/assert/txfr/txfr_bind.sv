@@ -59,5 +59,15 @@ bind vg_txfr_onestep vg_txfr_onestep_chk u_vg_txfr_onestep_chk (
     .s1_dat_i        (s1_dat_i),
     .s1_kind_i       (s1_kind_i),
     .s1_data_i       (s1_data_i),
+    .tx_time_valid_i (tx_time_valid_i),
     .s1_data_o       (s1_data_o)
+);
+
+bind vg_txfr_top vg_txfr_sof_chk u_vg_txfr_sof_chk (
+    .clk_core_i (clk_core_i),
+    .rst_core_ni(rst_core_ni),
+    .evt_sof_o  (evt_sof_o),
+    .sof_off4_o (sof_off4_o),
+    .evt_sfd_o  (evt_sfd_o),
+    .sfd_lane_o (sfd_lane_o)
 );

@@ -62,6 +62,8 @@ module tb_tsu;
       .sfd_tsid_i          (vif.sfd_tsid),
       .sfd_cls_i           (vif.sfd_cls),
       .sfd_kind_i          (vif.sfd_kind),
+      .evt_sof_i           (1'b0),
+      .sof_off4_i          (1'b0),
       .evt_ts_err_i        (vif.evt_ts_err),
       .ts_err_code_i       (vif.ts_err_code),
       .ts_err_tsid_i       (vif.ts_err_tsid),
