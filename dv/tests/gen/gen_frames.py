@@ -156,6 +156,41 @@ def main():
     write_set(outdir, "ptp_l2", "PTP over Layer 2 (ethertype 0x88F7), Sync, Follow_Up, "
               "Delay_Req/Resp, Pdelay, Announce", lines)
 
+    # one-step Sync: correctionField values written by the host (signed 64-bit counts of
+    # 2^-16 ns, IEEE 1588-2008 clause 13.3.2.7), zero, positive and negative, with runs of
+    # ones where the added fraction carries across octets and across the framer's beats
+    # (untagged octets 22..29: beats 2 and 3; tagged 26..33: beats 3 and 4); and frames the
+    # one-step rule leaves alone: Delay_Req, two-step Sync (flagField octet 0 bit 1), another
+    # EtherType (0x88B5) with a Sync header
+    lines = []
+    corrections = (0, 0x12345, 0xFFFF, 0xFFFFFFFF, 0xFFFFFFFFFFFF, 0x00FFFFFFFFFFFFFF, -1,
+                   -0x10000, -0x123456789, 0x7FFFFFFFFFFF0000, 0x123456789ABCDEF0,
+                   -0x7FFF_FFFF_0000_0001)
+    for i, corr in enumerate(corrections):
+        for pcp in (-1, 3):
+            pkt = Ether(dst="01:1b:19:00:00:00", src=SRC, type=0x88F7)
+            if pcp >= 0:
+                pkt = Ether(dst="01:1b:19:00:00:00", src=SRC) / Dot1Q(prio=pcp, vlan=20,
+                                                                      type=0x88F7)
+            raw = bytearray(bytes(pkt / PTP(messageType=0, sequenceId=200 + i)))
+            at = 14 if pcp < 0 else 18
+            raw[at + 8:at + 16] = (corr & (2**64 - 1)).to_bytes(8, "big")
+            lines.append(line(bytes(raw), pcp, 0))
+    others = ((1, 0x00, 0x88F7), (0, 0x02, 0x88F7), (0, 0x00, 0x88B5))
+    for i, (mtype, flag0, etype) in enumerate(others):
+        for pcp in (-1, 3):
+            pkt = Ether(dst="01:1b:19:00:00:00", src=SRC, type=etype)
+            if pcp >= 0:
+                pkt = Ether(dst="01:1b:19:00:00:00", src=SRC) / Dot1Q(prio=pcp, vlan=20,
+                                                                      type=etype)
+            raw = bytearray(bytes(pkt / PTP(messageType=mtype, sequenceId=300 + i)))
+            at = 14 if pcp < 0 else 18
+            raw[at + 6] = flag0
+            raw[at + 8:at + 16] = (0xFFFF).to_bytes(8, "big")
+            lines.append(line(bytes(raw), pcp, 0))
+    write_set(outdir, "ptp_onestep", "one-step Sync with host correctionField values; "
+              "frames the one-step rule leaves alone", lines)
+
     # MAC control: PAUSE and PFC
     lines = []
     for i, q in enumerate((0, 1, 0xFFFF, 0x1234)):

@@ -133,10 +133,13 @@ module tb_txfr;
       .cfg_tx_en_i        (vif.tx_en),
       .cfg_pad_en_i       (vif.pad_en),
       .cfg_ipg_bytes_i    (vif.ipg),
-      .cfg_onestep_en_i   (1'b0),
-      .tx_time_valid_i    (1'b0),
-      .tx_time_sec_i      (48'd0),
-      .tx_time_ns_i       (30'd0),
+      .cfg_onestep_en_i   (vif.onestep_en),
+      .tx_time_valid_i    (vif.time_valid),
+      .tx_time_sec_i      (vif.time_sec),
+      .tx_time_ns_i       (vif.time_ns),
+      .tx_time_frac_i     (vif.time_frac),
+      .evt_sof_o          (vif.evt_sof),
+      .sof_off4_o         (vif.sof_off4),
       .rs_tx_rf_i         (vif.rs_rf),
       .rs_tx_idle_i       (vif.rs_idle),
       .stat_tx_valid_o    (st_valid),
@@ -144,6 +147,27 @@ module tb_txfr;
       .stat_tx_cls_o      (),
       .stat_tx_flags_o    (st_flags)
   );
+
+  // Time-stamp unit stand-in for one-step: the egress time of the n-th early start-of-frame
+  // event since reset is txfr_os_time(n), returned 3 cycles after the event as the unit's
+  // interface specifies.
+  logic [2:0] sof_pipe;
+  int unsigned sof_n;
+
+  always @(posedge vif.clk or negedge vif.rst_n) begin
+    if (!vif.rst_n) begin
+      sof_pipe <= 3'd0;
+      sof_n    <= 0;
+    end else begin
+      sof_pipe <= {sof_pipe[1:0], vif.evt_sof};
+      if (sof_pipe[2]) sof_n <= sof_n + 1;
+    end
+  end
+
+  always_comb begin
+    vif.time_valid = sof_pipe[2];
+    txfr_os_time(sof_n, vif.time_sec, vif.time_ns, vif.time_frac);
+  end
 
   // The statistics records, counted here as the statistics unit counts them: frames sent
   // OK and their octets, link-fault discards (flags: [0] ERR, [6] FAULT_DROP).
@@ -267,6 +291,11 @@ module tb_txfr;
       end
       "txfr_mpkt": begin
         txfr_test_mpkt t;
+        t    = new(test_name, vif);
+        test = t;
+      end
+      "txfr_onestep": begin
+        txfr_test_onestep t;
         t    = new(test_name, vif);
         test = t;
       end

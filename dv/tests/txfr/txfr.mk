@@ -6,6 +6,7 @@
 TXFR_TESTS := txfr_basic txfr_nopad txfr_err txfr_ipg txfr_linerate txfr_fault txfr_txen \
               txfr_reset txfr_loopback txfr_txmm
 TXFR_TESTS += txfr_mpkt
+TXFR_TESTS += txfr_onestep
 TEST_NAMES += $(TXFR_TESTS)
 TXFR_BIN   := $(BUILD)/txfr/tb_txfr
 TXFR_SRCS  := $(wildcard rtl/txfr/*.v rtl/rxmac/*.v rtl/txmm/*.v rtl/common/generic/*.v \
@@ -57,3 +58,5 @@ test-txfr_txmm: $(TXFR_BIN)
 	$(call run_test,txfr_txmm,$(call txfr_run,txfr_txmm,80) +TXMM)
 test-txfr_mpkt: $(TXFR_BIN)
 	$(call run_test,txfr_mpkt,$(call txfr_run,txfr_mpkt,81))
+test-txfr_onestep: $(TXFR_BIN)
+	$(call run_test,txfr_onestep,$(call txfr_run,txfr_onestep,82))

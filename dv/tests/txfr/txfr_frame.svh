@@ -39,7 +39,7 @@ class txfr_frame;
   endfunction
 
   // Frame octets with padding, without the FCS.
-  function void padded(ref byte unsigned q[$]);
+  virtual function void padded(ref byte unsigned q[$]);
     q = payload;
     if (pad_en) while (q.size() < 60) q.push_back(8'h00);
   endfunction

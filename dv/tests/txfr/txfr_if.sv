@@ -28,6 +28,14 @@ interface txfr_if;
   logic   [ 4:0] ipg;
   logic          rs_rf;
   logic          rs_idle;
+  logic          onestep_en;
+  // early start-of-frame event and the egress time the bench returns for it (one-step)
+  logic          evt_sof;
+  logic          sof_off4;
+  logic          time_valid;
+  logic   [47:0] time_sec;
+  logic   [29:0] time_ns;
+  logic   [15:0] time_frac;
   // counters
   logic   [31:0] cnt_frames;
   logic   [31:0] cnt_bytes;

@@ -26,4 +26,7 @@ package txfr_pkg;
   `include "txfr_test_mpkt_frame.svh"
   `include "txfr_test_mpkt_drv.svh"
   `include "txfr_test_mpkt.svh"
+  `include "txfr_os_time.svh"
+  `include "txfr_os_frame.svh"
+  `include "txfr_test_onestep.svh"
 endpackage

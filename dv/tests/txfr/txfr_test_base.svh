@@ -100,6 +100,7 @@ class txfr_test_base;
     vif.ipg     = 5'(ipg);
     vif.rs_rf   = 1'b0;
     vif.rs_idle = 1'b0;
+    vif.onestep_en = 1'b0;
     fork
       drv.run();
       mon.run();
