@@ -299,6 +299,11 @@ module tb_txfr;
         t    = new(test_name, vif);
         test = t;
       end
+      "txfr_onestep_mpkt": begin
+        txfr_test_onestep_mpkt t;
+        t    = new(test_name, vif);
+        test = t;
+      end
       "txfr_loopback": begin
         txfr_test_loopback t;
         t    = new(test_name, vif, rvif);

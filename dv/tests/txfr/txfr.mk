@@ -6,7 +6,7 @@
 TXFR_TESTS := txfr_basic txfr_nopad txfr_err txfr_ipg txfr_linerate txfr_fault txfr_txen \
               txfr_reset txfr_loopback txfr_txmm
 TXFR_TESTS += txfr_mpkt
-TXFR_TESTS += txfr_onestep
+TXFR_TESTS += txfr_onestep txfr_onestep_mpkt
 TEST_NAMES += $(TXFR_TESTS)
 TXFR_BIN   := $(BUILD)/txfr/tb_txfr
 TXFR_SRCS  := $(wildcard rtl/txfr/*.v rtl/rxmac/*.v rtl/txmm/*.v rtl/common/generic/*.v \
@@ -60,3 +60,5 @@ test-txfr_mpkt: $(TXFR_BIN)
 	$(call run_test,txfr_mpkt,$(call txfr_run,txfr_mpkt,81))
 test-txfr_onestep: $(TXFR_BIN)
 	$(call run_test,txfr_onestep,$(call txfr_run,txfr_onestep,82))
+test-txfr_onestep_mpkt: $(TXFR_BIN)
+	$(call run_test,txfr_onestep_mpkt,$(call txfr_run,txfr_onestep_mpkt,83))

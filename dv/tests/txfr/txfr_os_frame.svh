@@ -17,20 +17,20 @@ class txfr_os_frame extends txfr_frame;
     return -1;
   endfunction
 
-  function bit is_onestep();
-    int o = ptp_off(payload);
-    return os_en && o >= 0 && (payload[o] & 8'h0F) == 0 && !payload[o+6][1];
+  // The one-step rule on the frame octets q with one-step enabled: true for a one-step Sync
+  static function bit is_sync_rule(const ref byte unsigned q[$]);
+    int o = ptp_off(q);
+    return o >= 0 && (q[o] & 8'h0F) == 0 && !q[o+6][1];
   endfunction
 
-  virtual function void padded(ref byte unsigned q[$]);
-    int                o = ptp_off(payload);
-    logic       [47:0] sec;
-    logic       [29:0] ns;
-    logic       [15:0] frac;
-    logic       [63:0] cf = 0;
-    logic       [31:0] ns32;
-    super.padded(q);
-    if (!is_onestep()) return;
+  // The rewrite of a one-step Sync q with the egress time of start-of-frame event n
+  static function void rewrite(ref byte unsigned q[$], input int unsigned n);
+    int          o = ptp_off(q);
+    logic [47:0] sec;
+    logic [29:0] ns;
+    logic [15:0] frac;
+    logic [63:0] cf = 0;
+    logic [31:0] ns32;
     txfr_os_time(n, sec, ns, frac);
     for (int j = 0; j < 8; j++) cf = {cf[55:0], q[o+8+j]};
     cf   = cf + 64'(frac);
@@ -38,5 +38,14 @@ class txfr_os_frame extends txfr_frame;
     for (int j = 0; j < 8; j++) q[o+8+j] = cf[8*(7-j)+:8];
     for (int j = 0; j < 6; j++) q[o+34+j] = sec[8*(5-j)+:8];
     for (int j = 0; j < 4; j++) q[o+40+j] = ns32[8*(3-j)+:8];
+  endfunction
+
+  function bit is_onestep();
+    return os_en && is_sync_rule(payload);
+  endfunction
+
+  virtual function void padded(ref byte unsigned q[$]);
+    super.padded(q);
+    if (is_onestep()) rewrite(q, n);
   endfunction
 endclass

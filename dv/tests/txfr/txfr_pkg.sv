@@ -29,4 +29,6 @@ package txfr_pkg;
   `include "txfr_os_time.svh"
   `include "txfr_os_frame.svh"
   `include "txfr_test_onestep.svh"
+  `include "txfr_os_mpkt_frame.svh"
+  `include "txfr_test_onestep_mpkt.svh"
 endpackage

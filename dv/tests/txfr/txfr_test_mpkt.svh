@@ -29,7 +29,7 @@ class txfr_test_mpkt extends txfr_test_base;
     return f;
   endfunction
 
-  function void put(txfr_test_mpkt_frame f);
+  virtual function void put(txfr_test_mpkt_frame f);
     kinds[int'(f.kind)]++;
     send(f);
   endfunction
@@ -76,7 +76,7 @@ class txfr_test_mpkt extends txfr_test_base;
     end
   endfunction
 
-  function void preemptable();
+  virtual function void preemptable();
     int                  n;
     int                  c  [$];
     byte unsigned        all[$];
