@@ -9,10 +9,10 @@
 // in 1/64 core cycle, times the increment, plus cfg_egress_lat_ns_i. With the clock
 // running and no set, adjust or increment change between the two events the result is
 // the two-step time of the same frame, with the top 16 bits of its binary fraction of a
-// ns (2^-16 ns) on tx_time_frac_o. One multiplier serves both lanes on alternate cycles.
+// ns (2^-16 ns) on tx_time_frac_o. The lane offsets come from vg_tsu_txoff.
 // Latency: evt_sof_i to tx_time_valid_o 3 cycles; one event per cycle.
 // Handshake: none (valid only). Clock domain: clk_i (core).
-// Reset: asynchronous, active low, on the valid bits and the lane toggle; times datapath.
+// Reset: asynchronous, active low, on the valid bits and the offsets; times datapath.
 // Parameters: none.
 module vg_tsu_txtime (
     // clock and reset
@@ -39,78 +39,39 @@ module vg_tsu_txtime (
 );
 
   `include "vg_tsu_pkg.vh"
-  `include "vg_tstag.vh"
 
   localparam integer OFF_W = TSU_ADD_W + TSU_FRAC_W;
-  localparam integer N_W = 14;  // multiplier count, 1/64 core cycle
   localparam integer FRAC_OUT_W = 16;
   // cycles from the early event to the SFD event: 2 at offset 0, 3 at offset 4
   localparam integer SOF_SFD_CYC0 = 2;
   localparam integer SOF_SFD_CYC4 = 3;
-  localparam integer N_LANE0_I = (SOF_SFD_CYC0 + TSU_PCS_LAT_CYC) * 64 + TSU_TX_LANE0_64;
-  localparam integer N_LANE4_I = (SOF_SFD_CYC4 + TSU_PCS_LAT_CYC) * 64 + TSU_TX_LANE4_64;
-  localparam [N_W-1:0] N_LANE0 = N_LANE0_I[N_W-1:0];
-  localparam [N_W-1:0] N_LANE4 = N_LANE4_I[N_W-1:0];
+  localparam integer N_LANE0 = (SOF_SFD_CYC0 + TSU_PCS_LAT_CYC) * 64 + TSU_TX_LANE0_64;
+  localparam integer N_LANE4 = (SOF_SFD_CYC4 + TSU_PCS_LAT_CYC) * 64 + TSU_TX_LANE4_64;
 
   // ---- offsets per lane, {ns, fraction} ----
-  reg              lane_sel_q;  // lane of the operands entering the multiplier
-  reg              lane_s1_q;
-  reg              lane_s2_q;
-  reg  [OFF_W-1:0] off_l0_q;
-  reg  [OFF_W-1:0] off_l4_q;
-  reg  [  N_W-1:0] n_sel;
-  wire [  N_W-1:0] n_dly;
-  wire             mul_valid;
-  wire [     63:0] mul_prod;
+  wire [OFF_W-1:0] off_l0;
+  wire [OFF_W-1:0] off_l4;
 
-  assign n_dly = tx_delay_valid_i ? {{(N_W - VG_TS_DLY_W) {1'b0}}, tx_delay_i} : {N_W{1'b0}};
-
-  always @* begin
-    n_sel = n_dly + (lane_sel_q ? N_LANE4 : N_LANE0);
-  end
-
-  vg_tsu_mul #(
-      .N_W(N_W)
-  ) u_mul (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .valid_i    (1'b1),
-      .n_i        (n_sel),
-      .incr_ns_i  (incr_ns_i),
-      .incr_frac_i(incr_frac_i),
-      .lat_ns_i   (cfg_egress_lat_ns_i),
-      .valid_o    (mul_valid),
-      .prod_o     (mul_prod)
+  vg_tsu_txoff #(
+      .N_LANE0(N_LANE0),
+      .N_LANE4(N_LANE4)
+  ) u_txoff (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .incr_ns_i          (incr_ns_i),
+      .incr_frac_i        (incr_frac_i),
+      .cfg_egress_lat_ns_i(cfg_egress_lat_ns_i),
+      .tx_delay_i         (tx_delay_i),
+      .tx_delay_valid_i   (tx_delay_valid_i),
+      .off_l0_o           (off_l0),
+      .off_l4_o           (off_l4)
   );
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lane_sel_q <= 1'b0;
-      lane_s1_q  <= 1'b0;
-      lane_s2_q  <= 1'b0;
-    end else begin
-      lane_sel_q <= ~lane_sel_q;
-      lane_s1_q  <= lane_sel_q;
-      lane_s2_q  <= lane_s1_q;
-    end
-  end
-
-  // the offsets are datapath: unknown until the multiplier has run once per lane, which
-  // takes 4 cycles after reset, before any frame can start
-  always @(posedge clk_i) begin
-    if (mul_valid && !lane_s2_q) begin
-      off_l0_q <= mul_prod;
-    end
-    if (mul_valid && lane_s2_q) begin
-      off_l4_q <= mul_prod;
-    end
-  end
 
   // ---- event time plus offset; the fraction of the sum travels as the adder's tag ----
   wire [     OFF_W-1:0] off_sel;
   wire [TSU_FRAC_W-1:0] frac_sum;
 
-  assign off_sel  = sof_off4_i ? off_l4_q : off_l0_q;
+  assign off_sel  = sof_off4_i ? off_l4 : off_l0;
   assign frac_sum = ptp_frac_i + off_sel[TSU_FRAC_W-1:0];
 
   vg_tsu_tadd #(
