@@ -204,6 +204,8 @@ merge: end the preemptable fragment         <= 8 (64-byte   -
 mCRC, /T/ and gap before the express frame  3               -
 merge output slice                          1               1
 framer pipeline to /S/ with preamble        3               3
+one-step rewrite in the framer's s1 stage   0               0 (correctionField carry by
+(correctionField, originTimestamp)                          look-ahead, no added stage)
 PCS encoder and scrambler                   3               3
 sum                                         29 of 40        21..28 of 32               
 ==========================================  ==============  ==============================
@@ -1052,9 +1054,16 @@ start event at its slot decision, ``evt_sof_o`` with ``sof_off4_o`` (the s1 prea
 returns that frame's egress time, the same sum as the two-step completion, on
 ``tx_time_valid_o``, ``tx_time_sec_o[47:0]``, ``tx_time_ns_o[29:0]``,
 ``tx_time_frac_o[15:0]`` a fixed number of cycles later, in time for the rewrite; the
-two-step completion of the frame carries the same time. The unit page of the framer gives
-the stage that adds the fraction (its carry runs from correctionField's last octet back to
-its first) and the pipeline stage this costs; the latency budget above counts it.
+two-step completion of the frame carries the same time (3 cycles after ``evt_sof_o``, in
+the cycle of the frame's beat 2 at the rewrite stage; ``vg_tsu_txtime`` in the time-stamp
+unit). The fraction is added to correctionField's last two octets; their carry into the
+octets of the beat before (untagged beat 3 into beat 2, tagged beat 4 into beat 3) is
+taken from a look-ahead on the beat the slot scheduler takes in the same cycle (frame
+beats move back to back), a 16-bit carry and an all-ones test, so the rewrite stays
+combinational in the s1 stage and adds no cycle (the latency budget above: 0). The first
+mPacket of a preemptable frame is rewritten alike: the MAC merge cuts no earlier than 64
+data octets, and the last rewritten octet is frame octet 61. The framer's unit page gives
+the stage.
 
 Registers added
 ---------------

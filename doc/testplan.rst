@@ -286,15 +286,22 @@ top_gw10_ts_sweep        gateway 10G  timestamp accuracy, TX and RX at once, +fa
                                       (plus the dropped ns fraction); worst error
 top_gw25_ts_sweep        gateway 25G  the same at 25G
 top_sp10_ts_sweep        sensor 10G   the same in the sensor-port configuration
-top_gw10_ptp_onestep     gateway 10G  one-step Sync: the Scapy ptp_l2 set (Sync, Follow_Up,
+top_gw10_ptp_onestep     gateway 10G  one-step Sync: the Scapy sets ptp_l2 (Sync, Follow_Up,
                                       Delay_Req/Resp, Pdelay, Announce, tagged and
-                                      untagged) and each message again with twoStepFlag,
-                                      four rounds with PTP_CTRL.ONESTEP_EN and one without;
-                                      on each one-step Sync the line originTimestamp equals
-                                      its completion and lies within one core period of the
-                                      model's time at the PMA, every other octet as sent
+                                      untagged) and ptp_onestep (Syncs with host
+                                      correctionField values: zero, positive, negative,
+                                      runs of ones that carry across octets and beats;
+                                      Delay_Req, two-step Sync, another EtherType), each
+                                      PTP message again with twoStepFlag, four rounds with
+                                      PTP_CTRL.ONESTEP_EN and one without; on each one-step
+                                      Sync the line originTimestamp equals its completion,
+                                      correctionField less the host's value is a fraction
+                                      (0..65535 x 2^-16 ns), originTimestamp plus it lies
+                                      within one core period of the model's time at the
+                                      PMA, PTP octets 16..33 and every other octet as sent
                                       (TX scoreboard), FCS by zlib (line monitor); every
-                                      other frame unchanged
+                                      other frame unchanged; untagged, tagged, negative
+                                      and beat-crossing carries must all occur
 top_gw25_ptp_onestep     gateway 25G  the same at 25G
 top_sp10_ptp_onestep     sensor 10G   the same in the sensor-port configuration
 top_gw10_ptp_errcpl      gateway 10G  error completions: requesting frames before, during and
@@ -889,8 +896,8 @@ its check does not exist yet.
      - top_*_ts_sweep
      - none
      - run
-   * - One-step Sync (originTimestamp rewrite, FCS recomputed)
-     - top_*_ptp_onestep
+   * - One-step Sync (originTimestamp and correctionField rewrite, FCS recomputed)
+     - top_*_ptp_onestep, txfr_onestep, txfr_onestep_mpkt
      - none
      - run
    * - Error completion of a requesting frame dropped on a link fault
@@ -977,9 +984,9 @@ far end (one core period: 6.4 / 2.56 ns)   sensor 0.07 .. 0.98 ns
 RX TUSER time, model minus design, RX bit  -3.00 .. 4.10 ns          -1.18 .. 2.09 ns
 delays of both parities through slips,     top_gw10_ts_sweep;        top_gw25_ts_sweep
 +-100 ppm (one core period + 1 ns)         sensor -3.06 .. 4.17 ns
-one-step originTimestamp, model minus      0.67 .. 0.97 ns           0.11 .. 0.95 ns
-design (one core period + 1 ns)            top_gw10_ptp_onestep;     top_gw25_ptp_onestep
-                                           sensor 0.27 .. 0.97 ns
+one-step originTimestamp plus the          -0.006 .. -0.003 ns       -0.002 .. -0.001 ns
+correctionField fraction, model minus      top_gw10_ptp_onestep;     top_gw25_ptp_onestep
+design (one core period)                   sensor -0.006..-0.003 ns
 PTP_TIME_NS sample, core cycles after the  at most 7                 at most 10
 start of the read access                   top_gw10_ptp_time         top_gw25_ptp_time
 =========================================  ========================  =====================
@@ -1393,6 +1400,17 @@ txfr_mpkt            every mPacket kind through vg_txfr_top: EXPRESS, START (all
                      boundaries, VERIFY and RESPOND (60 zero octets, not padded),
                      /E/ on express and final fragments; octets, mCRC and final FCS
                      against the model, deficit idle count placement, counters
+txfr_onestep         one-step Sync through vg_txfr_top against the bench's model:    pass
+                     untagged and tagged Syncs with correctionField values for the
+                     carries, two-step Syncs, Delay_Req, another EtherType, random
+                     frames, back to back and with gaps, then one-step off; the
+                     egress time from a stand-in 3 cycles after ``evt_sof_o`` with
+                     fractions 0, 1, 0xFFFF and spread; octets and FCS (zlib)
+txfr_onestep_mpkt    the txfr_mpkt mix with one-step on, half of the preemptable     pass
+                     frames one-step Syncs of 62 to 700 octets sent as one START or
+                     cut (first fragment of 64 octets or more) with express frames
+                     between the fragments; START mCRC and final FCS over the
+                     rewritten octets (MAC merge model), CONT unchanged
 txmm_merge           vg_txmm_top (own bench ``dv/tests/txmm``), both inputs, random  pass
                      mixes, random and framer-like back-pressure, addFragSize 0..3,
                      then preemption off (express format); labels, fragment sizes,

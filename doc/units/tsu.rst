@@ -48,6 +48,9 @@ module                 function
 ``vg_tsu_pps``         PPS at the second rollover, or periodic output from a start time
 ``vg_tsu_cap``         capture synchronizer, edge, delay correction, FIFO, overflow flag
 ``vg_tsu_txts``        TX completion time, async FIFO to the host, LOST and NO_DELAY
+``vg_tsu_txtime``      early egress time of every frame for the one-step rewrite, with
+                       16 bits of fraction (its own offsets and adder)
+``vg_tsu_txoff``       the two lane offsets of a TX time from one multiplier
 ``vg_tsu_rxts``        core cycle count to the PCS receiver, RX SFD time from the tags
 ``vg_tsu_mul``         1/64 core cycles times the increment plus a latency (2 stages)
 ``vg_tsu_errq``        error-completion queue in front of ``evt_ts_err_i`` (top level)
@@ -114,6 +117,8 @@ periodic edge (first cycle at or past it)                ``ptp_pps_o``, ``evt_pp
                                                          ``evt_ts_avail_o`` in t+4, on
                                                          ``m_axis_ts_*`` 3 to 4 host cycles
                                                          after t+3
+``evt_sof_i`` (the framer's early start-of-frame event)  ``tx_time_valid_o`` with the
+                                                         frame's egress time in t+3
 increment change in t (for captures and completions)     capture offset from t+3, completion
                                                          offsets from t+4; the egress
                                                          latency from t+3
@@ -279,6 +284,58 @@ so a FIFO recentre or a restart shows within two windows (about 130 PMA cycles);
 synchronizers and every gearbox phase are in the measurement; nothing is calibrated. The
 value crosses to the core through ``vg_sync_bus`` (it changes at most once per window).
 
+One-step egress time (``vg_tsu_txtime``)
+========================================
+
+The framer's one-step rewrite needs a frame's egress time while correctionField passes
+its s1 stage, 3 cycles after the frame's s1 preamble slot and before its ``evt_sfd_i``
+(2 cycles after the slot at lane offset 0, 3 at offset 4). The framer therefore raises
+``evt_sof_i`` with ``sof_off4_i`` in the preamble slot of every frame and mPacket.
+``vg_tsu_txtime`` samples the clock in that cycle and adds the two-step offset of the
+same frame plus the cycles to its SFD event:
+
+  time(sof cycle, with fraction) + ((2 or 3) + ``TSU_PCS_LAT_CYC`` cycles + TX delay +
+  lane offset) * increment + ``cfg_egress_lat_ns_i``
+
+in one count n of 1/64 core cycles: 5 x 64 + 66 at offset 0, 6 x 64 + 33 at offset 4, plus
+the measured delay; ``vg_tsu_txoff`` (one ``vg_tsu_mul`` on alternate cycles) builds both
+lane offsets from the same quasi-static inputs as the completion path. ``vg_tsu_tadd``
+adds the offset to the sampled time; the 32-bit fraction of the sum (clock fraction +
+offset fraction, computed beside the adder's first stage) travels as the adder's tag, and
+its top 16 bits leave as ``tx_time_frac_o`` (2^-16 ns, the unit of correctionField) with
+``tx_time_valid_o``, ``tx_time_sec_o``, ``tx_time_ns_o`` 3 cycles after the event, in time
+for the framer. There is no back-pressure and no stall: one event per cycle.
+
+Equality with the two-step completion: the multiplier drops the fraction of n x increment
+/ 64, and 64 x (2 or 3) x increment is a whole multiple of 64, so the offset is exactly
+the completion's offset plus (2 or 3) increments; with the clock running and no set,
+adjust or increment change in the 2 or 3 cycles between the events, the clock at the SFD
+event is the clock at the early event plus those increments, so the whole-ns time is the
+completion's and the fraction is that of the same exact sum. Across a set or an adjust in
+those cycles the one-step frame carries the time before the step (plus the offset) and its
+completion the time after it: they differ by the step. An increment change (a frequency
+trim) in those cycles, or while the offsets are rebuilt, shifts the two apart by the
+change times about the offset's cycles: a few picoseconds for 100 ppm. With the clock
+stopped (PTP_CTRL.EN low; the completion says ``VG_TS_STAT_CLK_OFF``) the one-step time is
+2 or 3 increments later than the completion's. Without a measured TX delay both count it
+as 0. A change of the TX delay or of PTP_EGRESS_LAT reaches the two offset pairs up to 4
+cycles apart, so a frame in those cycles may see two different offsets (quasi-static
+inputs, changed by software or once per delay window).
+
+The completion path's own egress time output (``vg_tsu_txts``, 3 cycles after
+``evt_sfd_i``) is no longer used by the framer. Checker ``vg_tsu_txtime_chk`` (bound to
+``vg_tsu_txtime``): a time exactly 3 cycles after every early event, none without one, ns
+below 10^9. The equality is checked at the top level (``top_*_ptp_onestep``: each one-step
+Sync's originTimestamp equals its completion's time), not in the unit smoke test, which
+keeps ``evt_sof_i`` low. Measured there: originTimestamp plus the fraction is -0.006 to
+-0.003 ns from the model's time of the message timestamp point at 10G (gateway and
+sensor-port) and -0.002 to -0.001 ns at 25G (model minus design; ``make
+test-top_gw10_ptp_onestep test-top_gw25_ptp_onestep test-top_sp10_ptp_onestep``), against
+one core period: what remains is the lane offsets' rounding to 1/64 core cycle (68 UI
+taken as 66/64 cycle) and the 2^-16 ns truncation. Timing: the fraction sum is one 32-bit
+add after the lane select, beside the adder's own first stage; the rest is
+``vg_tsu_tadd`` and ``vg_tsu_mul`` as on the completion path.
+
 RX timestamps (``vg_tsu_rxts``)
 ===============================
 
@@ -360,8 +417,10 @@ access; the latencies below count from the unit's input.
   (ns) and [95:64] (seconds, low 32 bits) with RX status TS_VALID (TUSER bit 22): the
   time at the PMA less PTP_INGRESS_LAT (MDI to the PMA). A frame under 7 beats at the RX
   MAC output (a runt) has no time.
-* One-step (PTP_CTRL.ONESTEP_EN): the framer writes the egress time into originTimestamp
-  (``vg_txfr_onestep``, see the architecture); correctionField is not changed.
+* One-step (PTP_CTRL.ONESTEP_EN): the framer writes the egress time's seconds and ns into
+  originTimestamp and adds its fraction of a ns (2^-16 ns) to the correctionField the
+  host wrote (``vg_txfr_onestep``, see the architecture); the host puts any correction it
+  has (residence time, asymmetry) into correctionField and the hardware adds the rest.
 
 Reset and clocking
 ==================

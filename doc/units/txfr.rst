@@ -23,6 +23,8 @@ module                 function
 =====================  ================================================================
 ``vg_txfr_slot``       one slot per cycle: preamble, beat, pad beat, gap; deficit idle
                        count; padding; fault discard; underrun abort; counter events
+``vg_txfr_onestep``    one-step Sync: correctionField and originTimestamp of the s1 beat,
+                       with the carry from a look-ahead on the beat being taken
 ``vg_txfr_fcs``        CRC of the beats with the saved state of a preempted frame, s2
                        register, the frame-aligned word with the FCS (or mCRC, or /E/)
                        and /T/, spill of the FCS tail
@@ -200,21 +202,91 @@ One-step Sync
 =============
 
 ``vg_txfr_onestep`` sits on the s1 beat between the slot scheduler and the CRC stage.
-With ``cfg_onestep_en_i`` at a frame's preamble slot and kind EXPRESS it counts the frame
-beats and decides from beat 1 (octets 12, 13: EtherType 0x88F7 or 0x8100; octet 14: the
-messageType nibble), beat 2 (octet 20: flagField[0] untagged; octets 16, 17 and 18 with a
-tag) and beat 3 (octet 24, flagField[0] tagged) whether the frame is a one-step Sync
-(messageType 0, twoStepFlag 0). For one, it replaces originTimestamp in beat 6 (lanes 0-7
-untagged, 4-7 tagged) and beat 7 (lanes 0-1, or 0-5) with the held egress time,
-most significant octet first: seconds 48 bits, then nanoseconds as 32 bits. The time
-comes from the time-stamp unit (``tx_time_valid_i``, ``tx_time_sec_i``,
-``tx_time_ns_i``) 3 cycles after the frame's own start-of-frame event and is registered;
-beat 6 reaches s1 4 (lane 4) or 5 (lane 0) cycles after the event, so the held time is
-this frame's. The CRC stage then computes the FCS over the new octets. No cycle is added.
-correctionField is left as the host wrote it (the fraction of a ns of the egress time is
-dropped); START and CONT fragments are never rewritten. Checker
-``dv/assert/txfr/vg_txfr_onestep_chk.sv``: only beats 6 and 7 of a frame that started
-with one-step enabled and kind EXPRESS can change, never lanes 6 and 7 of beat 7.
+With ``cfg_onestep_en_i`` at a frame's preamble slot and kind EXPRESS or START (the first
+mPacket of a preemptable frame) it counts the frame beats and decides from beat 1
+(octets 12, 13: EtherType 0x88F7 or 0x8100; octet 14: the messageType nibble), beat 2
+(octet 20: flagField[0] untagged; octets 16, 17 and 18 with a tag) and beat 3 (octet 24,
+flagField[0] tagged) whether the frame is a one-step Sync (messageType 0, twoStepFlag 0).
+The decision is combinational in the beat of the flag octet, which is also the beat in
+which correctionField starts.
+
+Early start-of-frame event: ``evt_sof_o`` is the s1 preamble slot register of every frame
+and mPacket, ``sof_off4_o`` its lane offset; ``evt_sfd_o`` of the same frame follows 2
+cycles later at offset 0 and 3 cycles later at offset 4. The time-stamp unit returns the
+frame's egress time (``tx_time_valid_i``, ``tx_time_sec_i``, ``tx_time_ns_i``,
+``tx_time_frac_i`` in 2^-16 ns) 3 cycles after the event, in the cycle in which beat 2 of
+the frame is in s1 (the preamble slot at cycle P, beats 0, 1, 2 at P+1, P+2, P+3). The
+time is registered there for the later beats.
+
+Fields written, most significant octet first:
+
+===========================  ===================================  ===================
+field                        untagged: beat, lanes                tagged: beat, lanes
+===========================  ===================================  ===================
+correctionField [63:48]      2, 6-7                               3, 2-3
+correctionField [47:16]      3, 0-3                               3, 4-7
+correctionField [15:0]       3, 4-5                               4, 0-1
+originTimestamp seconds      6, 0-5                               6, 4-7 and 7, 0-1
+originTimestamp ns (32 bit)  6, 6-7 and 7, 0-1                    7, 2-5
+===========================  ===================================  ===================
+
+correctionField becomes the host's value plus the fraction (a 16-bit unsigned add at
+bits 15:0, modulo 2^64, so negative values work alike; a host value within 2^16 of the
+positive maximum wraps). The fraction lands in the field's last two octets, which come a
+beat after its first octets: untagged the carry crosses from beat 3 into beat 2, tagged
+from beat 4 into beat 3. The stage does not wait for the later beat: in the cycle in
+which the earlier beat is in s1, the slot scheduler is taking the later beat from
+``mac_data_i`` (frame beats move back to back; ``la_valid_i`` = ``mac_valid_i`` and
+``mac_ready_o``), so ``vg_txfr_onestep`` computes the carry from that look-ahead beat,
+masked as s1 will hold it (lanes past an ``eof`` beat's octets zero, and zero when no beat
+follows: pad beats are zero, an underrun aborts the frame). The carry into beat 2
+(untagged) is the carry of (octets 28, 29 + fraction) and an all-ones test of octets
+24..27; into beat 3 (tagged) the carry of (octets 32, 33 + fraction). The earlier beat
+then takes its octets plus that carry (a 16-bit or 48-bit increment of registered s1
+data, computed beside the carry), and the later beat its own sum again from its s1
+octets. Per cycle this is one 16-bit add and the all-ones test from the merge output and
+time registers, a 2:1 select and the lane select in front of the CRC network of the same
+cycle: about one 32-bit add of logic ahead of the CRC, the same depth as the
+originTimestamp select it sits beside (the architecture's latency budget, framer row).
+No cycle is added.
+
+The CRC stage after s1 computes the FCS over the new octets; for a preemptable frame the
+first mPacket's mCRC and the final FCS both come from the CRC state that has taken the
+rewritten beats. The first mPacket holds every rewritten octet: a non-final START ends
+at 64 data octets or later (8 beats, the MAC merge's minimum fragment), and the last
+rewritten octet is octet 61. CONT mPackets are never rewritten.
+
+A frame that matches the header rule but ends before octet 58 (untagged) or 62 (tagged)
+is not a valid Sync; its octets at the field positions inside the frame or its padding
+are rewritten all the same (the FCS covers them). Across a time set, adjust or
+increment change between the early event and the SFD event, or with the clock stopped
+(PTP_CTRL.EN low), the time written differs from the frame's two-step completion (see the
+time-stamp unit page, "One-step egress time").
+
+Checkers: ``vg_txfr_onestep_chk`` (bound to ``vg_txfr_onestep``): only beats of a frame's
+first mPacket (EXPRESS or START) that started with one-step enabled can change, and only
+in the field lanes above (beat 2 lanes 6-7, beat 3, beat 4 lanes 0-1, beat 6, beat 7 lanes
+0-5); the egress time is there with beat 2 of such a frame. ``vg_txfr_sof_chk`` (bound to
+``vg_txfr_top``): ``evt_sfd_o`` at lane 0 two cycles after each ``evt_sof_o`` at offset 0,
+at lane 4 three cycles after one at offset 4, and no ``evt_sfd_o`` without its early event.
+
+Unit test ``txfr_onestep`` (``make test-txfr_onestep``): 560 frames against the unit
+bench's model of the rule (``txfr_os_frame``): untagged and tagged Syncs with
+correctionField values chosen for the carries (all ones in the low 16, 32 and 48 bits,
+-1, -2^16, random), two-step Syncs, Delay_Req, another EtherType and random frames, back
+to back and with gaps, both lane offsets, then with one-step disabled; the bench's
+time-stamp unit stand-in returns a time per start event with fractions 0, 1, 0xFFFF and
+spread values 3 cycles after the event; the FCS from zlib's crc32. 102 one-step Syncs
+(45 tagged), 32 with a carry into the earlier beat; passes. Two planted faults (the
+untagged carry without the all-ones test; the tagged carry dropped) made it fail with 61
+and 95 errors. Unit test ``txfr_onestep_mpkt`` (``make test-txfr_onestep_mpkt``): the
+``txfr_mpkt`` mix with one-step on, half of the preemptable frames one-step Syncs of 62 to
+700 octets sent as one START or cut into a START of at least 64 octets and CONT fragments
+with express frames between them; the expected START octets, its mCRC and the final FCS
+come from the MAC merge model over the rewritten frame: 83 one-step Syncs on the
+preemptable MAC, 62 of them cut; passes, and fails with 29 errors when only EXPRESS
+frames are rewritten. At the top level no test sends a one-step Sync on a preemptable
+class (not covered there).
 
 Not built
 =========
@@ -235,6 +307,9 @@ beat taken to its octets on the line, offset 4                 3 (lanes 0-3), 4 
 last beat taken to its FCS on the line                         3 (4 for a spill)
 ``rs_tx_rf_i`` to the first remote fault word                  2 (in an idle word)
 start slot to ``evt_sfd_o`` (offset 0)                         3 (4 at offset 4)
+start slot to ``evt_sof_o`` (s1 preamble slot)                 1
+``evt_sof_o`` to the egress time needed on ``tx_time_*_i``     3 (with beat 2 in s1)
+one-step rewrite (correctionField, originTimestamp)            0 (combinational in s1)
 ``cfg_*``, ``rs_tx_*`` sampling                                1 register
 =============================================================  =========================
 
@@ -269,6 +344,7 @@ Checkers
   followed by a beat slot, consistent slot flags, gap count in range.
 * ``vg_txfr_fcs_chk``: the spill word never meets a frame slot and only follows a last word
   of 4 or more octets; the preamble word is never a last word.
+* ``vg_txfr_onestep_chk``, ``vg_txfr_sof_chk``: see "One-step Sync".
 * ``vg_txfr_sfd_chk``: one ``evt_sfd_o`` for every /S/, in the same cycle for /S/ on lane 0
   and one cycle later for lane 4, none otherwise; ``sfd_lane_o`` names the lane;
   ``sfd_kind_o`` agrees with the SFD or SMD octets on the line; a timestamp request only
