@@ -532,7 +532,14 @@ ideal clocks). The same run with ``vg_tsu_mul``, ``vg_tsu_rxts`` and the error a
 paths: 22,284 cells (3,290 um2); core 921.0 ps register to register (the RX multiplier's
 sum through the negation ``off_r5_q``, 28 logic levels), 517.7 ps from an input port
 (``sfd_lane_i`` into the completion adder); host 3516.2 ps register to register, 2497.8 ps
-from ``m_axis_ts_tready_i``.
+from ``m_axis_ts_tready_i``. With the early egress time (``vg_tsu_txtime``,
+``vg_tsu_txoff``) and the constraints of the ports added since (TX delay, error
+completions, RX timestamps, one-step): 28,858 cells (4,147 um2); core 871.8 ps register
+to register (the RX multiplier's sum into ``off_r5_q``, 27 logic levels), 287.2 ps from an
+input port (``tx_delay_valid_i`` into the completion path's multiplier, 29 levels); host
+3516.2 ps and 2497.8 ps as before. The run reports two timing failures, both
+``ptp_capture_i`` (an asynchronous input without an input delay, ending at its
+synchronizer), so the target exits with an error.
 
 Top-level tests of this unit (``top_*_ptp_*``, ``top_*_ts_sweep``, written from this page)
 are listed in the test plan. Not run: completion times after a TX FIFO recentre, RX times

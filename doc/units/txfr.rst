@@ -328,7 +328,11 @@ cells, OpenSTA at the slow corner, the unit's own constraints): 6,704 cells, wor
 register-to-register setup slack 1,503 ps at 2,560 ps (a 32-bit counter), worst path
 through the ports 1,168 ps (``mac_final_i`` to the gap count); before placement, not a
 sign-off figure. With a second ``vg_crc32_d64`` for the preemptable state in place of the
-saved state the framer took 9,108 cells.
+saved state the framer took 9,108 cells. With the one-step correctionField rewrite and its
+look-ahead: 8,818 cells, worst register-to-register setup slack 1,436.1 ps (``s1_data_q``
+through the CRC network, 22 levels), worst path through the ports 778.0 ps
+(``mac_eof_i``, the look-ahead beat's mask, the carry and the select into the CRC state,
+20 levels).
 
 Checkers
 ========

@@ -22,3 +22,9 @@ set_input_delay  0 -clock clk_host [get_ports rst_host_ni]
 set_input_delay  0 -clock clk_core [get_ports rst_core_ni]
 set_false_path -from [get_ports {rst_*ni}]
 set_false_path -from [get_ports ptp_capture_i]
+# Ports of the TX delay, the error completions, the RX timestamps and the one-step early
+# start-of-frame event and egress time: core neighbours, like the ports above.
+set_input_delay  [expr {0.3 * $core_period}] -clock clk_core \
+  [get_ports {tx_delay_*i evt_ts_err_i ts_err_*_i evt_rx_sfd_i rx_sfd_*_i evt_sof_i sof_off4_i}]
+set_output_delay [expr {0.3 * $core_period}] -clock clk_core \
+  [get_ports {ptp_cyc_gray_o rx_ts_*_o tx_time_*_o}]
