@@ -240,7 +240,8 @@ void vg_mac_fc_status(const struct vg_mac *m, uint8_t *rx_paused, uint8_t *tx_xo
 int vg_mac_set_len_check_drop(const struct vg_mac *m, int drop);
 /* Timestamping (Linux hwtstamp_config): rx_all puts the SFD time of every received frame
  * in the host RX TUSER (HWTSTAMP_FILTER_ALL); onestep writes the egress time into the
- * originTimestamp of Layer-2 one-step Sync frames (HWTSTAMP_TX_ONESTEP_SYNC). */
+ * originTimestamp of Layer-2 one-step Sync frames and adds its fraction of a ns to their
+ * correctionField (HWTSTAMP_TX_ONESTEP_SYNC). */
 void vg_mac_ptp_tstamp_mode(const struct vg_mac *m, int rx_all, int onestep);
 /* PHY delays outside the block in ns (0..65535): egress from the PMA interface to the
  * MDI, added to TX times; ingress from the MDI to the PMA interface, taken off RX times. */
