@@ -16,7 +16,6 @@ class vg_frame;
   bit [95:0] rx_tuser;
   bit [8:0] rx_stat;  // TUSER[24:16]
   bit [8:0] rx_stat_ignore;  // expected status bits the scoreboard does not compare
-  int stat_len;  // octets with the FCS as received (statistics)
   bit delivered;  // the scoreboard matched this expected frame
   int rx_len;
   // line observations
@@ -64,7 +63,6 @@ class vg_frame;
     f.rx_tuser       = rx_tuser;
     f.rx_stat        = rx_stat;
     f.rx_stat_ignore = rx_stat_ignore;
-    f.stat_len       = stat_len;
     f.rx_len         = rx_len;
     f.line_fcs_ok    = line_fcs_ok;
     f.line_err       = line_err;

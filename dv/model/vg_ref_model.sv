@@ -114,7 +114,6 @@ class vg_ref_model;
     vg_frame     l;
     tx_discard_e k = tx_discard_kind(h);
     stat.max_frame_len = cfg.max_frame_len;
-    stat.fcs_strip     = cfg.fcs_strip;
     if (k != TXD_NONE) begin
       if (count) begin
         // a frame with several faults counts once; the order follows the rule list
@@ -204,7 +203,6 @@ class vg_ref_model;
     bit                          lerr;
     if (!cfg.rx_en) return null;
     stat.max_frame_len = cfg.max_frame_len;
-    stat.fcs_strip     = cfg.fcs_strip;
     r = l.copy();
     fk = fc.decode(l.data, fcs_good && !l.line_err);
     ctrl = vg_fc_model::is_ctrl(l.data) && fcs_good && !l.line_err && n >= 64 &&
@@ -264,7 +262,6 @@ class vg_ref_model;
     r.cls      = rx_class(l);
     r.rx_stat  = st;
     r.rx_len   = r.data.size();
-    r.stat_len = n;
     return r;
   endfunction
   // TX admission room of class c (architecture, TX queue manager: s_axis_tx_class_ready_o,

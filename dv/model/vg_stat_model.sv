@@ -82,7 +82,6 @@ class vg_stat_model;
 
   longint unsigned cnt[256];
   int max_frame_len = 1518;
-  bit fcs_strip = 0;  // MAC_CTRL.FCS_STRIP: a queued frame is stored without its FCS
 
   function new();
     clear();
@@ -277,13 +276,15 @@ class vg_stat_model;
     end
   endfunction
 
-  // The classifier's decision on a frame (length with the FCS as received).
+  // The classifier's decision on a frame. n: the octets stored for the host (architecture,
+  // "Statistics unit": the per-class RX octets queued), that is the length of the frame
+  // the host receives: cut at the maximum length for an oversize frame, cut at the error
+  // block for a frame with /E/, without the FCS where MAC_CTRL.FCS_STRIP removes it.
   function void rx_queue(int cls, int n, int reason);
     case (reason)
       RXQ_QUEUED: begin
         inc(BANK_CLASS, 4 * cls + CLS_RX_FRAMES);
-        // the octets queued for the host: without the FCS when it is stripped
-        inc(BANK_CLASS, 4 * cls + CLS_RX_OCTETS, fcs_strip ? n - 4 : n);
+        inc(BANK_CLASS, 4 * cls + CLS_RX_OCTETS, n);
       end
       RXQ_FILTERED: inc(BANK_PORT, P_RX_FILTERED);
       RXQ_ROOM:     inc(BANK_PORT, P_RX_DROP_ROOM);

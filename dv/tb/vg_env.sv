@@ -177,14 +177,13 @@ class vg_env;
     while (l.data.size() > f.far_cut) void'(l.data.pop_back());
     l.line_err = 1;
     r          = model.rx_expect(l, 1);
-    if (r != null) model.stat.rx_queue(r.cls, r.stat_len, vg_stat_model::RXQ_QUEUED);
+    if (r != null) model.stat.rx_queue(r.cls, r.rx_len, vg_stat_model::RXQ_QUEUED);
     if (f.exp_rx != null) begin
       if (r == null) f.exp_rx.may_drop = 1;
       else begin
         f.exp_rx.data           = r.data;
         f.exp_rx.rx_stat        = r.rx_stat;
         f.exp_rx.rx_len         = r.rx_len;
-        f.exp_rx.stat_len       = r.stat_len;
         f.exp_rx.rx_stat_ignore = r.rx_stat_ignore | 9'h003;  // FCS and runt of a cut frame
       end
     end
@@ -213,11 +212,11 @@ class vg_env;
       td = model.taildrop(r.cls, r.len(), qc_hi, qc_lo, cells);
       if (td == vg_ref_model::TD_DROP) begin
         tail_drops++;
-        if (count) model.stat.rx_queue(r.cls, r.stat_len, vg_stat_model::RXQ_ROOM);
+        if (count) model.stat.rx_queue(r.cls, r.rx_len, vg_stat_model::RXQ_ROOM);
         return;
       end
       if (count && td == vg_ref_model::TD_ACCEPT)
-        model.stat.rx_queue(r.cls, r.stat_len, vg_stat_model::RXQ_QUEUED);
+        model.stat.rx_queue(r.cls, r.rx_len, vg_stat_model::RXQ_QUEUED);
       else if (count) rxq_open.push_back(r);
       r.may_drop = disturb || l.may_drop || (td == vg_ref_model::TD_MAYBE);
       rx_sb.add(r);
@@ -230,7 +229,7 @@ class vg_env;
   function void resolve_rx_queue();
     foreach (rxq_open[i])
     model.stat.rx_queue(
-        rxq_open[i].cls, rxq_open[i].stat_len,
+        rxq_open[i].cls, rxq_open[i].rx_len,
         rxq_open[i].delivered ? vg_stat_model::RXQ_QUEUED : vg_stat_model::RXQ_ROOM);
     rxq_open.delete();
   endfunction
