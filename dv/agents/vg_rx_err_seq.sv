@@ -3,9 +3,14 @@
 // /E/ inside a frame, a Local Fault sequence, a Length/Type that disagrees with the data,
 // and MAC control frames: PAUSE, PFC with a per-priority vector, and the ones the block
 // must not act on: wrong destination, wrong length, bad FCS, unsupported opcode).
-// post_randomize builds the frame (octets with the FCS, or the deliberately bad one) with
-// the rand fields; the destination is the station address so that good frames pass the
-// filter. The constraints keep lengths legal for each kind against max_len (MAX_FRAME_LEN).
+// post_randomize draws the length of the kind from the scalar len_pick and builds the frame
+// (octets with the FCS, or the deliberately bad one) with the rand fields; the destination
+// is the station address so that good frames pass the filter. Lengths stay legal for each
+// kind against max_len (MAX_FRAME_LEN). Pause times are at least quanta_min (0: a PAUSE
+// with a zero pause time in one draw of 16) and pfc_vector is not zero with pfc_nonzero.
+// No constraint uses dist or ties the length to the kind: Verilator fixes a dist value
+// before it solves, which made kinds whose length was drawn out of range rare and failed
+// the call when an inline constraint excluded the drawn value.
 class vg_rx_err_seq;
   typedef enum int {
     RX_GOOD,
@@ -26,8 +31,10 @@ class vg_rx_err_seq;
     RX_CTRL_UNSUP
   } kind_e;
   rand kind_e kind;
-  rand int len;  // octets with the FCS
+  rand int unsigned len_pick;  // draws len in post_randomize
+  int len;  // octets with the FCS
   rand bit [15:0] quanta;
+  rand bit [3:0] quanta_zero_pick;  // 0: a zero pause time (where quanta_min is 0)
   rand bit [7:0] pfc_vector;
   rand bit [15:0] pfc_time[8];
   rand bit [15:0] opcode;
@@ -35,49 +42,65 @@ class vg_rx_err_seq;
   rand int lf_count;  // Local Fault ordered sets
   rand bit pfc_not_pause;  // wrong-DA, wrong-length and bad-FCS control frames: PFC or PAUSE
   int max_len = 1518;
+  bit [15:0] quanta_min = 0;  // least pause time of quanta and every pfc_time
+  bit pfc_nonzero = 0;  // pfc_vector has at least one priority set
   bit [47:0] da = 48'h11_00_00_5E_00_02;
   bit [47:0] sa = 48'h01_00_00_5E_00_02;
   int unsigned seq_no = 0;
   vg_frame frame;  // null for RX_LOCAL_FAULT
 
-  constraint c_len {
-    if (kind == RX_RUNT_GOOD || kind == RX_RUNT_BAD)
-    len inside {[18 : 63]};
-    else
-    if (kind == RX_OVER_GOOD || kind == RX_OVER_BAD)
-    len inside {[max_len + 1 : max_len + 64]};
-    else
-    if (kind == RX_LEN_SHORT || kind == RX_LEN_LONG)
-    len inside {[64 : 1000]};
-    else
-    if (kind == RX_CTRL_WRONG_LEN)
-    len inside {[65 : 128]};
-    else
-    if (kind inside {RX_PAUSE, RX_PFC, RX_CTRL_WRONG_DA, RX_CTRL_BAD_FCS, RX_CTRL_UNSUP})
-    len == 64;
-    else
-    len inside {[64 : max_len]};
-  }
-  constraint c_len_dist {
-    if (kind inside {RX_GOOD, RX_BAD_FCS, RX_PHY_ERR})
-    len dist {
-      64 := 2,
-      [65 : 127] := 2,
-      [128 : 1518] := 3,
-      [1519 : 9216] := 1
-    };
-  }
   // /E/ late enough that the frame the receiver ends at its block is at least 64 octets
   constraint c_e_pos {e_pos inside {[40 : 75]};}
-  constraint c_phy_len {kind == RX_PHY_ERR -> len >= 256;}
   constraint c_lf {lf_count inside {[4 : 12]};}
   constraint c_opcode {!(opcode inside {16'h0001, 16'h0101});}
   constraint c_quanta {
-    quanta dist {
-      0 := 1,
-      [1 : 16'hFFFF] := 9
-    };
+    quanta >= quanta_min;
+    foreach (pfc_time[p]) pfc_time[p] >= quanta_min;
   }
+  constraint c_pfc_vector {pfc_nonzero -> pfc_vector != 0;}
+
+  // Length weights per value of the good, bad-FCS and /E/ frames: 64 octets 2, 65..127 2,
+  // 128..1518 3, 1519..9216 1, within [lo, hi].
+  function int weighted_len(int lo, int hi);
+    int     b_lo[4] = '{64, 65, 128, 1519};
+    int     b_hi[4] = '{64, 127, 1518, 9216};
+    int     b_w [4] = '{2, 2, 3, 1};
+    longint tot = 0;
+    longint r;
+    for (int b = 0; b < 4; b++) begin
+      int l = (b_lo[b] > lo) ? b_lo[b] : lo;
+      int h = (b_hi[b] < hi) ? b_hi[b] : hi;
+      if (h >= l) tot += longint'(h - l + 1) * b_w[b];
+    end
+    if (tot == 0) return lo;
+    r = longint'(len_pick) % tot;
+    for (int b = 0; b < 4; b++) begin
+      int l = (b_lo[b] > lo) ? b_lo[b] : lo;
+      int h = (b_hi[b] < hi) ? b_hi[b] : hi;
+      if (h < l) continue;
+      if (r < longint'(h - l + 1) * b_w[b]) return l + int'(r / b_w[b]);
+      r -= longint'(h - l + 1) * b_w[b];
+    end
+    return lo;
+  endfunction
+
+  // A length in [lo, hi], uniform.
+  function int uniform_len(int lo, int hi);
+    return lo + int'(longint'(len_pick) % (hi - lo + 1));
+  endfunction
+
+  // The length of the kind (octets with the FCS).
+  function int kind_len();
+    case (kind)
+      RX_RUNT_GOOD, RX_RUNT_BAD:  return uniform_len(18, 63);
+      RX_OVER_GOOD, RX_OVER_BAD:  return uniform_len(max_len + 1, max_len + 64);
+      RX_LEN_SHORT, RX_LEN_LONG:  return uniform_len(64, 1000);
+      RX_CTRL_WRONG_LEN:          return uniform_len(65, 128);
+      RX_PAUSE, RX_PFC, RX_CTRL_WRONG_DA, RX_CTRL_BAD_FCS, RX_CTRL_UNSUP: return 64;
+      RX_PHY_ERR:                 return weighted_len(256, max_len);
+      default:                    return weighted_len(64, max_len);
+    endcase
+  endfunction
 
   function vg_frame header(int ethertype);
     vg_frame f = new();
@@ -111,6 +134,8 @@ class vg_rx_err_seq;
     bit [15:0] ctl_op = pfc_not_pause ? 16'h0101 : 16'h0001;
     frame = null;
     seq_no++;
+    len = kind_len();
+    if (quanta_min == 0 && quanta_zero_pick == 0) quanta = 0;
     case (kind)
       RX_LOCAL_FAULT:    return;
       RX_PAUSE:          frame = ctrl_frame(pause_da, 16'h0001, 64);

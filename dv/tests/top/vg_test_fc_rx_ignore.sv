@@ -21,7 +21,9 @@ class vg_test_fc_rx_ignore extends vg_test_fc_base;
     env.cfg.fc_rx_pause_en = 1;
     env.cfg.fc_rx_pfc_en   = 8'hFF;
     fc_start();
-    gen.da       = station;
+    gen.da          = station;
+    gen.quanta_min  = 1000;
+    gen.pfc_nonzero = 1;
     busy_classes = 8'((1 << num_classes) - 1);
     keep_busy();
     wait_core(2000);
@@ -32,9 +34,6 @@ class vg_test_fc_rx_ignore extends vg_test_fc_base;
             kind inside {vg_rx_err_seq::RX_CTRL_WRONG_DA, vg_rx_err_seq::RX_CTRL_WRONG_LEN,
                          vg_rx_err_seq::RX_CTRL_BAD_FCS, vg_rx_err_seq::RX_CTRL_UNSUP,
                          vg_rx_err_seq::RX_GOOD};
-            quanta >= 1000;
-            foreach (pfc_time[p]) pfc_time[p] >= 1000;
-            pfc_vector != 0;
           })
         error("randomize failed");
       f = gen.frame;
