@@ -2,13 +2,14 @@
 // classes and priorities", "RX MAC: MAC control decode and quanta timers" and "TX: PAUSE
 // and PFC generator"), IEEE 802.3 Annex 31B and IEEE 802.1Q Clause 36.
 // Receive: decode() classifies a received frame (not MAC control, acted on, not acted on,
-// unsupported opcode); act() loads the pause state of each named priority at the core
-// cycle the frame ends: paused until that cycle plus quanta x 8 core cycles (a quantum is
-// 512 bit times, 8 core cycles at 10G and at 25G); a zero releases at once. A class is
-// paused while any priority mapped to it (FC_PRIO_CLASS) is; a PAUSE frame names all
-// eight. Transmit: expect_tx() builds the MAC control frame the block must send for a set
-// of priorities going to XOFF (quanta) or XON (0), and check_tx() compares a frame seen
-// on the line with it.
+// unsupported opcode; a PFC frame is acted on when its class-enable vector names a
+// priority that FC_CTRL.RX_PFC_EN enables); act() loads the pause state of each named
+// priority at the core cycle the frame ends: paused until that cycle plus quanta x 8 core
+// cycles (a quantum is 512 bit times, 8 core cycles at 10G and at 25G); a zero releases at
+// once. A class is paused while any priority mapped to it (FC_PRIO_CLASS) is; a PAUSE
+// frame names all eight. Transmit: expect_tx() builds the MAC control frame the block must
+// send for a set of priorities going to XOFF (quanta) or XON (0), and check_tx() compares
+// a frame seen on the line with it.
 class vg_fc_model;
   typedef enum int {
     FC_NOT_CTRL,
@@ -62,7 +63,8 @@ class vg_fc_model;
     if (opcode == 16'h0101) begin
       vector = d[17];
       for (int p = 0; p < 8; p++) times[p] = {d[18+2*p], d[19+2*p]};
-      return (cfg.fc_rx_pfc_en != 0) ? FC_ACTED : FC_NOT_ACTED;
+      // acted on only where it names an enabled priority (a timer loads)
+      return ((vector & cfg.fc_rx_pfc_en) != 0) ? FC_ACTED : FC_NOT_ACTED;
     end
     return FC_UNSUP;
   endfunction
