@@ -75,13 +75,20 @@ class vg_ref_model;
   // Admission of a frame of n octets (as stored) in class c, from the class quota in cells
   // (RX_QUOTA; a byte threshold set in cfg is rounded up to whole cells, at most every
   // cell) and bounds on the cells of that class (qc_hi: every expected frame of the class
-  // not yet delivered, 4 octets of slack each; qc_lo: the same less the two largest, which
-  // the read side may already have taken out of the buffer) and of all classes (cells_hi).
-  // A frame is dropped when its next cell is refused: its class holds its quota, frames
-  // being written and read included, or no cell is free. Sure accept: the class stays
-  // within its quota counting the frame, and the buffer has cells for it. Sure drop: the
-  // class cannot take the frame's cells even at its lower bound. Anything between is a
-  // timing-dependent case the test allows.
+  // not yet delivered; qc_lo: those the buffer surely took, less what its read side may
+  // already have taken out) and of all classes (cells_hi). A frame is dropped when its
+  // next cell is refused: its class holds its quota, frames being written and read
+  // included, or no cell is free. Sure accept: the class stays within its quota counting
+  // the frame, and the buffer has cells for it. Sure drop: the class cannot take the
+  // frame's cells even at its lower bound. Anything between is a timing-dependent case the
+  // test allows.
+  // The read side (architecture, "RX classifier and buffer"; "Shared packet buffer") holds
+  // words that have left the buffer but not the host port: the read engine's prefetch
+  // buffer (8 words), the host FIFO (8) and the unpacker with its output register (2);
+  // RX_READ_WORDS adds 8 for the words the host may take while a frame crosses from the
+  // line to the RX buffer.
+  localparam int RX_WORD_BYTES = 32;
+  localparam int RX_READ_WORDS = 26;
   function int quota_cells(int c);
     int q = (cfg.taildrop_bytes[c] + cfg.cell_bytes - 1) / cfg.cell_bytes;
     int all = cfg.rx_buf_bytes / cfg.cell_bytes;

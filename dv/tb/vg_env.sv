@@ -194,21 +194,9 @@ class vg_env;
     int      k = int'(model.filter_kind(l.data));
     cov.filter(k, r != null);
     if (r != null) begin
-      int qc_hi = 0, qc_lo = 0, cells = 0;
-      int big1 = 0, big2 = 0;
+      int qc_hi, qc_lo, cells;
       vg_ref_model::taildrop_e td;
-      foreach (rx_sb.q[c]) foreach (rx_sb.q[c][i]) cells += model.cells_of(rx_sb.q[c][i].len() + 4);
-      foreach (rx_sb.q[r.cls][i]) begin
-        int m = rx_sb.q[r.cls][i].len();
-        int mc = model.cells_of(m + 4);
-        qc_hi += mc;
-        qc_lo += model.cells_of((m > 4) ? m - 4 : 1);
-        if (mc > big1) begin
-          big2 = big1;
-          big1 = mc;
-        end else if (mc > big2) big2 = mc;
-      end
-      qc_lo -= big1 + big2;
+      rx_cell_bounds(r.cls, qc_hi, qc_lo, cells);
       td = model.taildrop(r.cls, r.len(), qc_hi, qc_lo, cells);
       if (td == vg_ref_model::TD_DROP) begin
         tail_drops++;
@@ -220,6 +208,38 @@ class vg_env;
       else if (count) rxq_open.push_back(r);
       r.may_drop = disturb || l.may_drop || (td == vg_ref_model::TD_MAYBE);
       rx_sb.add(r);
+    end
+  endfunction
+
+  // Bounds on the RX buffer's cells when a frame of class c is admitted, from the expected
+  // host RX frames not yet delivered (each stored as the host gets it, in whole cells):
+  // qc_hi, the cells of every such frame of class c; cells_hi, of every class; qc_lo, the
+  // cells of the frames of class c the buffer surely took (may_drop clear: a frame that may
+  // have been dropped holds no cell for sure and is not in the read path for sure), less
+  // what the read side may already have taken out of the buffer (a cell is freed as its
+  // last word is read): the oldest of them whole when a frame of class c is partly at the
+  // host, and vg_ref_model::RX_READ_WORDS words of the next ones.
+  function void rx_cell_bounds(int c, output int qc_hi, output int qc_lo, output int cells_hi);
+    int wpc = cfg.cell_bytes / vg_ref_model::RX_WORD_BYTES;
+    int budget = vg_ref_model::RX_READ_WORDS;
+    bit at_host = sink.f != null && sink.f.cls == c;
+    bit reading = 1;
+    qc_hi    = 0;
+    qc_lo    = 0;
+    cells_hi = 0;
+    foreach (rx_sb.q[k]) foreach (rx_sb.q[k][i]) cells_hi += model.cells_of(rx_sb.q[k][i].len());
+    foreach (rx_sb.q[c][i]) begin
+      int n = rx_sb.q[c][i].len();
+      int fc = model.cells_of(n);
+      int fw = (n + vg_ref_model::RX_WORD_BYTES - 1) / vg_ref_model::RX_WORD_BYTES;
+      qc_hi += fc;
+      if (rx_sb.q[c][i].may_drop) continue;
+      if (at_host) at_host = 0;
+      else if (reading && fw <= budget) budget -= fw;
+      else if (reading) begin
+        qc_lo += fc - budget / wpc;  // partly read: its whole cells read are free
+        reading = 0;
+      end else qc_lo += fc;
     end
   endfunction
 
