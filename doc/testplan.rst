@@ -81,10 +81,12 @@ Reference model rules (from "Volga-MAC architecture", sections "Top level vg_mac
   broadcast with BCAST_EN, unicast in the 16-entry table, multicast whose bin
   ``crc32(DA) & 0xFF`` is set); class from RX_PCP_MAP for tagged and RX_DEFAULT_CLASS for
   untagged frames; FCS removed when FCS_STRIP; TUSER length as delivered;
-* admission and buffer exhaustion: bounds on the cells held per class (the expected frames
-  not yet delivered) against the class quota in cells decide "surely accepted", "surely
-  dropped" or "either" (the read side may already have taken the oldest frames out of the
-  buffer); an "either" frame may be lost.
+* admission and buffer exhaustion: bounds on the cells held per class against the class
+  quota in cells decide "surely accepted", "surely dropped" or "either"; the upper bound
+  is every expected frame not yet delivered, the lower bound only those the buffer surely
+  took, less the frame partly at the host and 26 words of the next ones (the read side's
+  prefetch buffer, host FIFO and output stages, and 8 words the host may take while a
+  frame crosses from the line to the buffer); an "either" frame may be lost.
 
 Run conditions, every test:
 
@@ -502,11 +504,15 @@ Environment additions:
   counted Local Fault sequence (one ordered set per block) goes out in the next gap;
   every frame is stamped with the core cycle its /T/ left;
 * ``vg_rx_err_seq`` (``dv/agents``): one randomized receive event with ``rand`` kind,
-  length, pause time, PFC vector and times, opcode, /E/ position and Local Fault count:
+  length pick, pause time, PFC vector and times, opcode, /E/ position and Local Fault count:
   good, bad FCS, runt with good and bad FCS, oversize with good and bad FCS, /E/ in a
   frame, Local Fault, Length/Type shorter or longer than the data, PAUSE, PFC, and MAC
   control frames with a wrong destination, a wrong length (65..128 octets), a bad FCS or
-  an unsupported opcode;
+  an unsupported opcode; the length of the kind is drawn in ``post_randomize`` from a
+  scalar pick (weights per value 2 at 64 octets, 2 at 65..127, 3 at 128..1518, 1 above,
+  within the kind's range), so every kind comes about equally often; the least pause time
+  (``quanta_min``) and a non-zero PFC vector (``pfc_nonzero``) are settings, not inline
+  constraints (Verilator fixes a ``dist`` value before it solves);
 * statistics model (``dv/model/vg_stat_model.sv``): every counter of the architecture's
   counter index, one 64-bit count per index, kept per event: host frames expected on the
   line, the block's own MAC control frames as the line carries them (their number depends
@@ -912,7 +918,7 @@ its check does not exist yet.
        control, statistics, receive-error and power tests; top_*_stat_rate,
        top_*_stat_snapshot
      - vg_cg_fsp
-     - run (receive-error tests known failing, README)
+     - run
    * - Clock gating, quiesce, wake
      - pwr_* unit tests; top_*_idle_gate, top_gw25_quiesce_time, top_*_pwr_quiesce_*,
        top_*_pwr_gate_wake
@@ -1076,13 +1082,12 @@ top_gw10_reserve               pass    34,179 cycles checked: a class below its 
                                        in every one, only reserved TX cells free in
                                        2,265; ``RX_DROP_TAIL`` +88; every cell free at
                                        the end
-top_sp10_reserve               fail    host RX misses frames the model expects surely
-                                       accepted and delivers frames it expects surely
-                                       dropped (sensor-port RX tail drop, 64-byte cells);
-                                       the reserve check itself never fired. Also failed
-                                       on the tree before this section's changes, with
-                                       RX reserves 0 (frames up to 1514 octets). Listed
-                                       in the known failures
+top_sp10_reserve               pass    34,575 cycles checked: a class below its reserve
+                                       in 32,507, only reserved TX cells free in 667;
+                                       ``RX_DROP_TAIL`` +195; every cell free at the end.
+                                       It failed while the model's lower bound on a
+                                       class's RX cells counted the frames it had left
+                                       open (they may have been dropped)
 top_gw25_admit                 pass    407 class-ready checks, 1 open
 top_gw10_admit                 pass    424 class-ready checks
 top_sp10_admit                 pass    8 class-ready checks, 4 open
