@@ -75,13 +75,20 @@ class vg_ref_model;
   // Admission of a frame of n octets (as stored) in class c, from the class quota in cells
   // (RX_QUOTA; a byte threshold set in cfg is rounded up to whole cells, at most every
   // cell) and bounds on the cells of that class (qc_hi: every expected frame of the class
-  // not yet delivered, 4 octets of slack each; qc_lo: the same less the two largest, which
-  // the read side may already have taken out of the buffer) and of all classes (cells_hi).
-  // A frame is dropped when its next cell is refused: its class holds its quota, frames
-  // being written and read included, or no cell is free. Sure accept: the class stays
-  // within its quota counting the frame, and the buffer has cells for it. Sure drop: the
-  // class cannot take the frame's cells even at its lower bound. Anything between is a
-  // timing-dependent case the test allows.
+  // not yet delivered; qc_lo: those the buffer surely took, less what its read side may
+  // already have taken out) and of all classes (cells_hi). A frame is dropped when its
+  // next cell is refused: its class holds its quota, frames being written and read
+  // included, or no cell is free. Sure accept: the class stays within its quota counting
+  // the frame, and the buffer has cells for it. Sure drop: the class cannot take the
+  // frame's cells even at its lower bound. Anything between is a timing-dependent case the
+  // test allows.
+  // The read side (architecture, "RX classifier and buffer"; "Shared packet buffer") holds
+  // words that have left the buffer but not the host port: the read engine's prefetch
+  // buffer (8 words), the host FIFO (8) and the unpacker with its output register (2);
+  // RX_READ_WORDS adds 8 for the words the host may take while a frame crosses from the
+  // line to the RX buffer.
+  localparam int RX_WORD_BYTES = 32;
+  localparam int RX_READ_WORDS = 26;
   function int quota_cells(int c);
     int q = (cfg.taildrop_bytes[c] + cfg.cell_bytes - 1) / cfg.cell_bytes;
     int all = cfg.rx_buf_bytes / cfg.cell_bytes;
@@ -114,7 +121,6 @@ class vg_ref_model;
     vg_frame     l;
     tx_discard_e k = tx_discard_kind(h);
     stat.max_frame_len = cfg.max_frame_len;
-    stat.fcs_strip     = cfg.fcs_strip;
     if (k != TXD_NONE) begin
       if (count) begin
         // a frame with several faults counts once; the order follows the rule list
@@ -206,7 +212,6 @@ class vg_ref_model;
     int                          lim = cfg.max_frame_len + (l.is_vlan() ? 4 : 0);
     if (!cfg.rx_en) return null;
     stat.max_frame_len = cfg.max_frame_len;
-    stat.fcs_strip     = cfg.fcs_strip;
     r = l.copy();
     fk = fc.decode(l.data, fcs_good && !l.line_err);
     ctrl = vg_fc_model::is_ctrl(l.data) && fcs_good && !l.line_err && n >= 64 && n <= lim;
@@ -269,7 +274,6 @@ class vg_ref_model;
     r.cls      = rx_class(l);
     r.rx_stat  = st;
     r.rx_len   = r.data.size();
-    r.stat_len = n;
     return r;
   endfunction
   // TX admission room of class c (architecture, TX queue manager: s_axis_tx_class_ready_o,
