@@ -30,6 +30,8 @@ module                 function
                        sets in idle words, XGMII output registers (reset to idle)
 ``vg_txfr_sfd``        start-of-frame event: the preamble slot followed to the XGMII
                        output, with the frame's class, timestamp request, ID and kind
+``vg_txfr_end``        end events for the time-stamp unit: each frame or mPacket end
+                       delayed to its /T/ word at the XGMII output; a lost continuation
 ``vg_txfr_top``        wiring and the three 32-bit counters
 =====================  ================================================================
 
@@ -196,6 +198,41 @@ A frame that the slot scheduler discards on a link fault (``rs_tx_rf_i`` or
 is an EXPRESS or START frame, so that the time-stamp unit queues its error completion
 (``VG_TS_ERR_FAULT``). A frame ended with /E/ on the line keeps its normal completion.
 
+End events
+==========
+
+For the time-stamp unit's completions held to the frame end (the architecture,
+"Completions with an error status", "New framer outputs"), ``vg_txfr_end`` raises
+``evt_tx_end_o`` (registered, one cycle) with ``tx_end_psel_o`` (START or CONT),
+``tx_end_final_o`` (the frame's last mPacket), ``tx_end_err_o`` (it ended with /E/: an
+underrun abort word or the ``err`` of its ``eof`` beat) and ``tx_end_lost_o``:
+
+* for every end of an EXPRESS, START or CONT mPacket: the slot scheduler's end event of
+  the statistics record (``evt_end``, in the cycle the last word is in ``s1``) enters a
+  3-stage delay line at the stage that brings it out in the cycle the word holding its /T/
+  is on ``xgmii_txd_o``: /T/ sits at octet ``4 * offset + b + 4`` counted from the first
+  output word of the last slot (``b`` = octets of the last word, 0 for an abort word; the
+  four octets are the FCS, mCRC or /E/), which goes out 2 cycles after the event, so the
+  delay is 2, 3 or 4 cycles (``s1_off4`` and ``s1_bytes`` of the last word, a 5-bit add);
+* for a CONT that the scheduler discards on a link fault (``evt_fault_drop`` with the
+  CONT's first beat on ``mac_*``, taken in that cycle): a lost end, preemptable and final,
+  3 cycles later (about when its SMD-C word would have been on the line). The preemptable
+  frame's earlier mPackets have ended; the time-stamp unit answers its request with code 5.
+  A discarded EXPRESS or START has no end event: it raises ``evt_ts_drop_o`` (code 3)
+  before any start event.
+
+Two events never meet in a stage: the /T/ words of two mPackets are at least a preamble
+word apart, so their events leave in different cycles and in line order; a discard comes
+in a start slot after the previous /T/ and its gap (at least ``slots_rel`` slots after
+the last slot: its event leaves later than the previous frame's), and the next frame's
+last word is at least 2 slots after the discard. VERIFY and RESPOND mPackets give no end
+event. The framer's idle flag stays low while an event is in the delay line: the /T/
+word, and the beats of a discarded CONT (at least 8), keep it low until the event has
+left. Checker ``dv/assert/txfr/vg_txfr_end_chk.sv`` (bound to ``vg_txfr_top``): one end
+event per scheduler end, 2 to 4 cycles later, with its fields, in the cycle a /T/ is on
+the XGMII output and with /E/ in that word or the one before exactly when the error mark
+is set; one lost end 3 cycles after each discarded CONT; no other event; in line order.
+
 One-step Sync
 =============
 
@@ -235,6 +272,8 @@ beat taken to its octets on the line, offset 4                 3 (lanes 0-3), 4 
 last beat taken to its FCS on the line                         3 (4 for a spill)
 ``rs_tx_rf_i`` to the first remote fault word                  2 (in an idle word)
 start slot to ``evt_sfd_o`` (offset 0)                         3 (4 at offset 4)
+last slot to ``evt_tx_end_o`` (the /T/ word on the output)      3 to 5
+discarded CONT's first beat taken to its lost ``evt_tx_end_o``  3
 ``cfg_*``, ``rs_tx_*`` sampling                                1 register
 =============================================================  =========================
 

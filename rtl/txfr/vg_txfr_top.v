@@ -68,6 +68,13 @@ module vg_txfr_top (
     output wire        evt_ts_drop_o,
     output wire [ 7:0] ts_drop_tsid_o,
     output wire [ 2:0] ts_drop_cls_o,
+    // frame or mPacket end for the time-stamp unit (registered; its /T/ word is on
+    // xgmii_txd_o, or a continuation was discarded on a link fault)
+    output wire        evt_tx_end_o,
+    output wire        tx_end_psel_o,     // preemptable context
+    output wire        tx_end_final_o,    // the frame's last mPacket
+    output wire        tx_end_err_o,      // ended with /E/ (error code 2)
+    output wire        tx_end_lost_o,     // its continuation was discarded (error code 5)
     // TX frame record for the statistics unit
     output wire        stat_tx_valid_o,
     output wire [13:0] stat_tx_len_o,
@@ -163,6 +170,24 @@ module vg_txfr_top (
   );
 
   assign evt_ts_drop_o = evt_fault_drop & drop_tsreq;
+
+  vg_txfr_end u_end (
+      .clk_i           (clk_core_i),
+      .rst_ni          (rst_core_ni),
+      .evt_end_i       (evt_end),
+      .evt_end_err_i   (evt_end_err),
+      .evt_end_final_i (evt_end_final),
+      .evt_end_psel_i  (evt_end_psel),
+      .s1_off4_i       (s1_off4),
+      .s1_bytes_i      (s1_bytes),
+      .evt_fault_drop_i(evt_fault_drop),
+      .mac_kind_i      (mac_kind_i),
+      .evt_tx_end_o    (evt_tx_end_o),
+      .tx_end_psel_o   (tx_end_psel_o),
+      .tx_end_final_o  (tx_end_final_o),
+      .tx_end_err_o    (tx_end_err_o),
+      .tx_end_lost_o   (tx_end_lost_o)
+  );
 
   vg_txfr_onestep u_onestep (
       .clk_i           (clk_core_i),

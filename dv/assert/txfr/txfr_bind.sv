@@ -61,3 +61,22 @@ bind vg_txfr_onestep vg_txfr_onestep_chk u_vg_txfr_onestep_chk (
     .s1_data_i       (s1_data_i),
     .s1_data_o       (s1_data_o)
 );
+
+// The framer's end events for the time-stamp unit (completions held to the frame end).
+bind vg_txfr_top vg_txfr_end_chk u_vg_txfr_end_chk (
+    .clk_core_i      (clk_core_i),
+    .rst_core_ni     (rst_core_ni),
+    .evt_end_i       (evt_end),
+    .evt_end_err_i   (evt_end_err),
+    .evt_end_final_i (evt_end_final),
+    .evt_end_psel_i  (evt_end_psel),
+    .evt_fault_drop_i(evt_fault_drop),
+    .mac_kind_i      (mac_kind_i),
+    .xgmii_txd_o     (xgmii_txd_o),
+    .xgmii_txc_o     (xgmii_txc_o),
+    .evt_tx_end_o    (evt_tx_end_o),
+    .tx_end_psel_o   (tx_end_psel_o),
+    .tx_end_final_o  (tx_end_final_o),
+    .tx_end_err_o    (tx_end_err_o),
+    .tx_end_lost_o   (tx_end_lost_o)
+);
