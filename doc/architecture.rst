@@ -881,7 +881,8 @@ stream.
   (0 or 4: the lane of the /S/; with 4 the SFD word is the word after the /S/ word and
   holds the SFD on lane 3), ``sfd_tsreq_i``, ``sfd_tsid_i[7:0]``, ``sfd_cls_i[2:0]``,
   ``sfd_kind_i[2:0]``; ``m_axis_ts_*`` out (host domain, the completion layout
-  ``VG_TS_CPL_*``), one completion per request in transmit order; ``evt_ts_avail_o``
+  ``VG_TS_CPL_*``), one completion per request in the order of the frames' ends (see
+  "Completions with an error status"); ``evt_ts_avail_o``
   (core: a completion was queued). The timestamp is the message timestamp point (the
   first octet after the SFD) at the PMA: see "Time-stamp paths" below for the sum (the
   SFD word's cycle, 3 core cycles to the PCS scrambled block, the measured TX delay, 68
@@ -981,9 +982,10 @@ and puts the completion through the same pipeline slot, so it keeps its order.
   frame discarded while ``rs_tx_rf_i`` or ``rs_tx_idle_i``); source B, the queue
   manager's ``evt_ts_disc_o``, ``ts_disc_tsid_o[7:0]``, ``ts_disc_cls_o[2:0]`` (code 1).
   Both are written in the cycle they come (A first when together) into a 4-entry queue;
-  the oldest entry goes to ``evt_ts_err_i`` in the next cycle without ``evt_sfd_i``, so
-  an error event waits 1 cycle plus one per start-of-frame event or older entry, and
-  keeps its order with the other error events; a start-of-frame event within those few
+  the oldest entry goes to ``evt_ts_err_i`` in the next cycle without ``evt_sfd_i`` and
+  without the framer's ``evt_tx_end_o`` (the queue's input ``evt_end_i``), so an error
+  event waits 1 cycle plus one per start-of-frame or end event or older entry, and keeps
+  its order with the other error events; a start-of-frame or end event within those few
   cycles passes it. ``b_ready_o`` (the queue is empty) goes to the queue manager's
   ``ts_disc_ready_i``, which takes a host frame's first beat only while it is high, so
   B raises at most two events before it sees the queue taken, and with A at most one
@@ -1005,12 +1007,13 @@ and puts the completion through the same pipeline slot, so it keeps its order.
   cut-through underrun, a host error after it opened, the ``err`` of its ``eof`` beat).
   Code 5: a preempted frame whose continuation fragment the framer discards (a CONT that
   would start during link fault signalling); the framer raises the final end event of the
-  preemptable context for it in the cycle it discards the continuation's first beat.
+  preemptable context for it 3 cycles after the cycle it discards the continuation's
+  first beat (registered, in line order with the other end events).
   Completions so come in the order of the frames' ends, error events (codes 1, 3) in their
   own turn as before; a held completion never waits longer than its frame, so the host
   still never waits for one that will not come.
 * New framer outputs (core, registered, one cycle): ``evt_tx_end_o`` (a frame or mPacket
-  has ended: its /T/ or /E/ word is on ``xgmii_txd_o``, or its continuation was
+  has ended: the word holding its /T/ is on ``xgmii_txd_o``, or its continuation was
   discarded), ``tx_end_psel_o`` (preemptable context), ``tx_end_final_o`` (the frame's
   last mPacket: EXPRESS, or a START or CONT that closes the frame; a START or CONT that
   is continued is not final), ``tx_end_err_o`` (code 2), ``tx_end_lost_o`` (code 5). New
@@ -1018,8 +1021,10 @@ and puts the completion through the same pipeline slot, so it keeps its order.
   ``tx_end_err_i``, ``tx_end_lost_i``. Contract (``vg_tsu_top``'s checker): per context, at
   most one start-of-frame event between two final end events, and an end event never in
   the cycle of a start-of-frame event of the same context; an end event may come before
-  the held completion's time is computed (a short frame), and the unit then writes it when
-  the time is ready.
+  the held completion's time is computed (a short frame): the unit delays the end events
+  as its time adder, so the time is held before the end is taken. The error-completion
+  queue ``vg_tsu_errq`` takes the new input ``evt_end_i`` (the framer's ``evt_tx_end_o``)
+  beside ``evt_sfd_i``.
 * Code 4 cannot occur: the framer sends the SFD with a frame's first beat, before any
   beat with ``err`` can reach it, and a frame the queue manager aborts before it opened is
   a discard (code 1). A frame aborted after its SFD left is code 2.

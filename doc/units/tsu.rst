@@ -47,7 +47,8 @@ module                 function
 ``vg_tsu_tadd``        time plus a signed offset below 1 s, normalized (3 stages)
 ``vg_tsu_pps``         PPS at the second rollover, or periodic output from a start time
 ``vg_tsu_cap``         capture synchronizer, edge, delay correction, FIFO, overflow flag
-``vg_tsu_txts``        TX completion time, async FIFO to the host, LOST and NO_DELAY
+``vg_tsu_txts``        TX completion time, held per MAC context to the frame's end, async
+                       FIFO to the host, LOST and NO_DELAY
 ``vg_tsu_rxts``        core cycle count to the PCS receiver, RX SFD time from the tags
 ``vg_tsu_mul``         1/64 core cycles times the increment plus a latency (2 stages)
 ``vg_tsu_errq``        error-completion queue in front of ``evt_ts_err_i`` (top level)
@@ -110,8 +111,9 @@ periodic edge (first cycle at or past it)                ``ptp_pps_o``, ``evt_pp
                                                          flop resolves late), captured time
                                                          = time of cycle t, ``cap_valid_o``
                                                          and ``evt_capture_o`` in t+6
-``evt_sfd_i`` with ``sfd_tsreq_i``                       completion queued in t+3,
-                                                         ``evt_ts_avail_o`` in t+4, on
+``evt_sfd_i`` with ``sfd_tsreq_i``                       time held for its context in t+3
+final ``evt_tx_end_i`` of a context holding a request,   completion queued in t+3,
+or ``evt_ts_err_i``                                      ``evt_ts_avail_o`` in t+4, on
                                                          ``m_axis_ts_*`` 3 to 4 host cycles
                                                          after t+3
 increment change in t (for captures and completions)     capture offset from t+3, completion
@@ -219,14 +221,65 @@ dropped before this one because the FIFO was full; the IDs tell which) and
 ``VG_TS_STAT_NO_DELAY`` (bit 98: the TX delay was not measured yet), and the error code
 in bits 101..99 (``VG_TS_ERR_*``): a frame that requested a timestamp and will not reach
 the line raises ``evt_ts_err_i`` with its code, ID and class; the event takes the adder's
-slot of its cycle (never a start-of-frame cycle), so its completion comes in order, with
-the time fields 0. Built sources: the framer's link-fault drop (code 3) and the queue
+slot of its cycle (never a start-of-frame or end cycle), so its completion comes in order,
+with the time fields 0. Sources: the framer's link-fault drop (code 3) and the queue
 manager's discard of a requesting frame that never opened (code 1), merged at the top
-level by ``vg_tsu_errq`` (below). Codes 2 and 5 are not built (such a frame's completion
-carries its time and code 0), code 4 cannot occur (the architecture, "Time-stamp paths").
-Every request yields exactly one completion unless the FIFO is full, which takes 16
-completions the host has not read; the framer raises at most one request per minimum
-frame (10.5 core cycles).
+level by ``vg_tsu_errq`` (below). A frame that reaches the line gets its completion at its
+end, with code 0, 2 or 5 and its time ("Completions held to the frame end" below); code 4
+cannot occur (the architecture, "Completions with an error status"). Every request yields
+exactly one completion unless the FIFO is full, which takes 16 completions the host has
+not read; the framer raises at most one request per minimum frame (10.5 core cycles).
+
+Completions held to the frame end
+---------------------------------
+
+The completion of a requesting frame is written into the FIFO at the frame's end on the
+line, so that its status can say how the frame ended (the architecture, "Completions with
+an error status", codes 2 and 5). ``vg_tsu_txts`` keeps one held completion per MAC
+context: express (a request with ``sfd_kind_i`` EXPRESS) and preemptable (START; a CONT
+never requests). The held word is the adder's output of the request, its time, ID, class
+and the CLK_OFF and NO_DELAY bits, all computed at the start as before, plus a held flag
+and an error flag per context (``hold_q``, ``hold_vld_q``, ``hold_err_q``: 2 x 91 bits and
+4 flags).
+
+The framer's end events (``evt_tx_end_i`` with ``tx_end_psel_i``, ``tx_end_final_i``,
+``tx_end_err_i``, ``tx_end_lost_i``; the framer page gives when they come) pass a 3-stage
+delay (``end_vld_q``, ``end_fld_q``; ``TSU_TADD_LAT``) that matches the adder, so that at
+the adder's output an end event stands in the order of the events that entered the adder:
+a frame's end comes after its start, so its request's time is out of the adder, and held,
+before its end arrives there. A short frame (an underrun right after the SFD: its end 1
+cycle after the start event) needs no wait. At that stage, in one cycle:
+
+* a request's time loads the hold of its context;
+* an end that is not final (a START or CONT that is continued) with ``tx_end_err_i`` sets
+  the context's error flag;
+* a final end of a context whose hold is valid writes the held completion into the FIFO
+  with code 5 (``tx_end_lost_i``: the continuation was discarded), else 2 (``tx_end_err_i``
+  or the error flag: /E/ on some mPacket of the frame), else 0; the time fields are kept
+  for every code; a final end clears the hold and the error flag (a frame without a
+  request clears nothing else);
+* an error event (code 1 or 3) writes its completion with time 0.
+
+The error-completion queue takes no slot from an end event (``evt_end_i`` of
+``vg_tsu_errq``), so an error completion and a release never share the FIFO's write
+port, and the unit keeps one event per cycle: a start, an end and an error event each
+take one cycle of the adder or the delay line, and every FIFO write comes from the last
+stage. A request and the final end of the other context may meet in one cycle (they use
+different holds); the contract excludes a request and an end of one context in one cycle,
+and a second request of a context before its final end (the hold would be overwritten;
+the bound checker asserts both).
+
+Order: completions come in the order of the frames' final ends and the error events'
+slots; an express frame that preempts a preemptable frame ends first, so its completion
+comes before the preemptable frame's, although it started later. A held completion waits
+no longer than its frame: every frame that passed its start event ends on the line with
+/T/, or, when preempted, with its last CONT, or with the framer's discard of a CONT during
+link fault signalling (code 5); a core reset clears the holds with the FIFO.
+
+Latency: from the final end event to the FIFO write 3 cycles, to ``evt_ts_avail_o`` 4; the
+end event follows the /T/ word's cycle at the framer output, so a completion is queued
+about 3 + 3 cycles (the framer and this unit) after the frame's /T/ leaves the framer
+instead of 3 cycles after its SFD.
 
 Error-completion queue ``vg_tsu_errq`` (``DEPTH`` 4 or 8; 4 at the top level, in the core
 domain in front of ``evt_ts_err_i``): two sources, A (framer, code 3) and B (queue
@@ -352,7 +405,10 @@ access; the latencies below count from the unit's input.
   PTP_CAP_STATUS, PTP_CAP_SEC_LO, then PTP_CAP_NS (the read pops the head); OVERFLOW says a
   capture was lost and clears when the FIFO is emptied.
 * TX two-step: a host frame with TUSER bit 0 and an ID in TUSER [8:1] yields one
-  completion on ``m_axis_ts_*`` with that ID, in transmit order; IRQ_CAUSE.TS_AVAIL is set
+  completion on ``m_axis_ts_*`` with that ID, in the order of the frames' ends on the
+  line, with error code 0, 2 (the frame ended with /E/: its time is that of its start) or
+  5 (a preempted frame's continuation was lost on a link fault; its time kept);
+  IRQ_CAUSE.TS_AVAIL is set
   for each. A completion with LOST means at least one earlier completion was dropped (its
   frame was sent; its time is lost). The completion time is that at the PMA interface
   plus PTP_EGRESS_LAT, the delay from the PMA to the MDI (SerDes), 0 at reset.
@@ -387,40 +443,46 @@ selector's gate control list will take it). The framer's start-of-frame event
 (``txfr_evt_sfd``, ``txfr_sfd_*``) drives ``evt_sfd_i`` and its fields, its link-fault
 drop (``txfr_evt_ts_drop``, code 3) and the queue manager's discard of a requesting frame
 (``txq_evt_ts_disc``, code 1) ``evt_ts_err_i`` through ``u_ts_errq`` (``vg_tsu_errq``),
-whose empty flag is the queue manager's ``ts_disc_ready_i``; ``tx_time_*_o`` go back to the
-framer; the PCS transmitter's ``sts_tx_delay_o`` drives ``tx_delay_i``;
-``ptp_cyc_gray_o`` goes to the PCS receiver and the RX MAC's events and times to
+whose empty flag is the queue manager's ``ts_disc_ready_i``; the framer's end events
+(``txfr_evt_tx_end``, ``txfr_tx_end_*``, block "Time stamping, completions held to the
+frame end") drive ``evt_tx_end_i`` and its fields and the queue's ``evt_end_i``;
+``tx_time_*_o`` go back to the framer; the PCS transmitter's ``sts_tx_delay_o`` drives
+``tx_delay_i``; ``ptp_cyc_gray_o`` goes to the PCS receiver and the RX MAC's events and times to
 ``evt_rx_sfd_i`` .. ``rx_ts_*_o`` (top-level block "Time stamping"); every top-level
 test checks one completion per transmitted frame that asked for one, in the order the
-frames started on the line. At reset the clock is disabled and stands at 0, and the PPS and periodic output
-and the capture are off.
+frames ended on the line. At reset the clock is disabled and stands at 0, and the PPS and
+periodic output and the capture are off.
 
 Checks
 ======
 
-Bound checker ``dv/assert/tsu/vg_tsu_top_chk.sv`` (also bound in every top-level
-build): nanoseconds below 10^9; outputs known; without ``ptp_step_o`` the time never
-goes back and each step is the increment given 3 cycles earlier (plus at most 1 ns of
-fraction carry) or 0 while disabled; a set shows 5 cycles later as that time and an
-adjust as the previous time plus the offset plus that step, both with ``ptp_step_o``,
-which has no other cause; in PPS mode ``evt_pps_o`` exactly 2 cycles after every second
-rollover and never otherwise, the output rising only with ``evt_pps_o`` and high for the
-width given; capture head held while not popped, ``evt_capture_o`` only with a head, the
-overflow flag set only with a full FIFO and cleared only by the emptying pop; a request
-only with an EXPRESS or START fragment; every request queued or dropped in order, every
-completion on the host side matching the oldest queued request (ID, class, LOST after a
-drop) with its time between the request time plus the egress latency plus (192 + TX
-delay + 66 or 33) sixty-fourths of the increment's whole ns and that plus 3 ns and 1 ns
-per cycle of the offset (the increment's fraction); the completion stream held while not taken,
-known, nanoseconds below 10^9 and reserved bits 0; an error event never in a start-of-frame
-cycle and never with code 0, its completion in order with that code and time 0. The gray
-count cells carry their own checkers (``vg_gray_cnt_chk``: one bit per step, the gray of
-the count; ``vg_gray_sync_chk``: known output).
+Bound checker ``dv/assert/tsu/vg_tsu_top_chk.sv`` (also bound in every top-level build):
+nanoseconds below 10^9; outputs known; without ``ptp_step_o`` the time never goes back and
+each step is the increment given 3 cycles earlier (plus at most 1 ns of fraction carry) or
+0 while disabled; a set shows 5 cycles later as that time and an adjust as the previous
+time plus the offset plus that step, both with ``ptp_step_o``, which has no other cause;
+in PPS mode ``evt_pps_o`` exactly 2 cycles after every second rollover and never
+otherwise, the output rising only with ``evt_pps_o`` and high for the width given; capture
+head held while not popped, ``evt_capture_o`` only with a head, the overflow flag set only
+with a full FIFO and cleared only by the emptying pop; a request only with an EXPRESS or
+START fragment; per context at most one request between final end events and no end in the
+cycle of a request of its context; end events known, a lost one only as a final
+preemptable end; every request held to its context's final end and then, with the error
+events, queued or dropped in that order, every completion on the host side matching the
+oldest queued one (ID, class, LOST after a drop, code 5 for a lost continuation, 2 after
+/E/ on any mPacket of the frame, else 0) with its time between the request time plus the
+egress latency plus (192 + TX delay + 66 or 33) sixty-fourths of the increment's whole ns
+and that plus 3 ns and 1 ns per cycle of the offset (the increment's fraction); the
+completion stream held while not taken, known, nanoseconds below 10^9 and reserved bits 0;
+an error event never in a start-of-frame or end cycle and never with code 0, its
+completion in order with that code and time 0. The gray count cells carry their own
+checkers (``vg_gray_cnt_chk``: one bit per step, the gray of the count;
+``vg_gray_sync_chk``: known output).
 
 Bound checker ``dv/assert/tsu/vg_tsu_errq_chk.sv`` (top-level builds): every event taken
 from A or B comes out once, in the order taken (A before B in one cycle), with its code,
 ID and class; never more than ``DEPTH`` held (no event lost); no output in a
-start-of-frame cycle, and an output in every other cycle while an event is held;
+start-of-frame or end cycle, and an output in every other cycle while an event is held;
 ``b_ready_o`` only while nothing is held; no code 0. Run in every top-level build; no
 test makes a link-fault drop and a queue-manager discard come in one cycle, so the
 two-write case is not exercised (not covered). A planted fault (the queue manager's
@@ -432,7 +494,11 @@ events (random count differences 0..50, positions 0..95, contexts, ingress laten
 tenth with ``cfg_rx_en_i`` low) against the model's RX time exactly, and keeps the error
 input idle: the one-step time output and error completions are checked only at the top
 level (``top_*_ts_sweep``, ``top_*_ptp_onestep``, ``top_*_ptp_errcpl``,
-``top_*_ptp_errcpl_q``). A base of 90
+``top_*_ptp_errcpl_q``, ``top_*_ptp_errcpl_ct``, ``top_*_ptp_errcpl_mm``). Each start
+event of the smoke test is followed by its frame's end in the next cycles, before the
+time leaves the adder: a final end with /T/ or /E/ (code 2), or for a START a non-final
+end (with or without /E/) or a lost continuation (code 5) before the final one, drawn
+from the ID and the cycle; the completion scoreboard expects each code with the time. A base of 90
 instead of 89 sixty-fourths (``TSU_RX_BASE_64``) made ``tsu_smoke`` fail.
 
 Unit smoke test ``dv/tests/tsu`` (``make test-tsu_smoke``, 25G increment and 2.56 ns core

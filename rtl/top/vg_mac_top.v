@@ -926,6 +926,14 @@ module vg_mac_top #(
   wire [7:0] tsu_ts_err_tsid;
   wire [2:0] tsu_ts_err_cls;
   wire       unused_ts_errq_empty;
+  // Time stamping, completions held to the frame end: the framer's end of every frame or
+  // mPacket on the line (or of a continuation lost on a link fault), to the time-stamp
+  // unit and, as a taken slot, to the error-completion queue
+  wire       txfr_evt_tx_end;
+  wire       txfr_tx_end_psel;
+  wire       txfr_tx_end_final;
+  wire       txfr_tx_end_err;
+  wire       txfr_tx_end_lost;
 
   vg_txfr_top u_txfr (
       .clk_core_i      (clk_txfr),
@@ -966,6 +974,11 @@ module vg_mac_top #(
       .evt_ts_drop_o   (txfr_evt_ts_drop),
       .ts_drop_tsid_o  (txfr_ts_drop_tsid),
       .ts_drop_cls_o   (txfr_ts_drop_cls),
+      .evt_tx_end_o    (txfr_evt_tx_end),
+      .tx_end_psel_o   (txfr_tx_end_psel),
+      .tx_end_final_o  (txfr_tx_end_final),
+      .tx_end_err_o    (txfr_tx_end_err),
+      .tx_end_lost_o   (txfr_tx_end_lost),
       .stat_tx_valid_o (stat_tx_valid),
       .stat_tx_len_o   (stat_tx_len),
       .stat_tx_cls_o   (stat_tx_cls),
@@ -1555,6 +1568,7 @@ module vg_mac_top #(
       .clk_i        (clk_core_i),
       .rst_ni       (rst_core_n),
       .evt_sfd_i    (txfr_evt_sfd),
+      .evt_end_i    (txfr_evt_tx_end),
       .a_valid_i    (txfr_evt_ts_drop),
       .a_code_i     (TS_ERR_FAULT),
       .a_tsid_i     (txfr_ts_drop_tsid),
@@ -1613,6 +1627,11 @@ module vg_mac_top #(
       .sfd_tsid_i          (txfr_sfd_tsid),
       .sfd_cls_i           (txfr_sfd_cls),
       .sfd_kind_i          (txfr_sfd_kind),
+      .evt_tx_end_i        (txfr_evt_tx_end),
+      .tx_end_psel_i       (txfr_tx_end_psel),
+      .tx_end_final_i      (txfr_tx_end_final),
+      .tx_end_err_i        (txfr_tx_end_err),
+      .tx_end_lost_i       (txfr_tx_end_lost),
       .evt_ts_err_i        (tsu_evt_ts_err),
       .ts_err_code_i       (tsu_ts_err_code),
       .ts_err_tsid_i       (tsu_ts_err_tsid),

@@ -5,11 +5,11 @@
 // Function: source A (the framer) and source B (the queue manager) each raise at most one
 // error event per cycle, {code, ID, class}; both are written into a DEPTH-entry queue in
 // the cycle they come, A before B when they come together. The oldest entry leaves on
-// evt_ts_err_o in the first later cycle without a start-of-frame event (evt_sfd_i), which
-// has the time-stamp unit's adder slot to itself: an error event is never lost, never in
-// a start-of-frame cycle, and keeps its order with the other error events.
-// Latency: event to evt_ts_err_o 1 cycle, plus one per start-of-frame event or older entry
-// in between.
+// evt_ts_err_o in the first later cycle without a start-of-frame (evt_sfd_i) or end event
+// (evt_end_i), so that it has the time-stamp unit's event slot to itself: an error event
+// is never lost, never with those events, and keeps its order with the other events.
+// Latency: event to evt_ts_err_o 1 cycle, plus one per start-of-frame or end event or
+// older entry in between.
 // Handshake: b_ready_o (register compare) is high while the queue is empty; source B starts
 // a frame that may raise an event only while it is high. With A at most one event per 2
 // cycles the queue then holds at most 4 entries (the bound checker asserts no overflow).
@@ -24,6 +24,8 @@ module vg_tsu_errq #(
     input  wire       rst_ni,
     // start-of-frame event of the framer: the adder slot of this cycle is taken
     input  wire       evt_sfd_i,
+    // end event of the framer: the slot of this cycle is taken too
+    input  wire       evt_end_i,
     // source A: the framer's error events (never with evt_sfd_i)
     input  wire       a_valid_i,
     input  wire [2:0] a_code_i,       // VG_TS_ERR_*, not 0
@@ -72,8 +74,8 @@ module vg_tsu_errq #(
   wire [AW-1:0] wr_ptr_p1 = wr_ptr_q + 1'b1;
   wire [AW-1:0] b_ptr = a_valid_i ? wr_ptr_p1 : wr_ptr_q;
   wire          empty = (level_q == {LW{1'b0}});
-  // The oldest entry takes the adder slot of a cycle without a start-of-frame event.
-  wire          pop = ~empty & ~evt_sfd_i;
+  // The oldest entry takes the slot of a cycle without a start-of-frame or end event.
+  wire          pop = ~empty & ~evt_sfd_i & ~evt_end_i;
   wire [EW-1:0] head = ent_q[rd_ptr_q];
 
   // Write pointer: one step per event written.

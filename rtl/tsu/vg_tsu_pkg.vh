@@ -29,3 +29,6 @@ localparam integer TSU_TX_LANE4_64 = 33;  // round(34 * 64 / 66)
 // bit to the sync sample, 64 UI of pointer base, less 68 UI to the first octet after the
 // SFD, less half a core cycle for the synchronizer phase), round(92 * 64 / 66).
 localparam integer TSU_RX_BASE_64 = 89;
+// Cycles of vg_tsu_tadd from an event to its time; events that must keep their order with
+// the adder's (the TX end events) are delayed as much.
+localparam integer TSU_TADD_LAT = 3;

@@ -61,8 +61,14 @@ module vg_tsu_top #(
     input  wire [  7:0] sfd_tsid_i,
     input  wire [  2:0] sfd_cls_i,
     input  wire [  2:0] sfd_kind_i,
+    // ---- TX end of a frame or mPacket from the framer (core) ----
+    input  wire         evt_tx_end_i,          // its /T/ word leaves, or a CONT was lost
+    input  wire         tx_end_psel_i,         // preemptable context
+    input  wire         tx_end_final_i,        // the frame's last mPacket
+    input  wire         tx_end_err_i,          // ended with /E/ (code 2)
+    input  wire         tx_end_lost_i,         // continuation discarded (code 5)
     // ---- a requesting frame that will not reach the line (core) ----
-    input  wire         evt_ts_err_i,          // error completion; never with evt_sfd_i
+    input  wire         evt_ts_err_i,          // never with evt_sfd_i or evt_tx_end_i
     input  wire [  2:0] ts_err_code_i,         // VG_TS_ERR_*
     input  wire [  7:0] ts_err_tsid_i,
     input  wire [  2:0] ts_err_cls_i,          // VG_MM_KIND_*; checked by the checker only
@@ -117,9 +123,6 @@ module vg_tsu_top #(
   wire [ 7:0] incr_ns;
   wire [31:0] incr_frac;
   wire        incr_en;
-  // The start-of-frame kind is part of the framer's event; requests come only with the
-  // first fragment of a frame, which the bound checker verifies.
-  wire        unused_kind = ^sfd_kind_i;
 
   vg_tsu_clk u_clk (
       .clk_i          (clk_core_i),
@@ -218,6 +221,12 @@ module vg_tsu_top #(
       .sfd_tsreq_i        (sfd_tsreq_i),
       .sfd_tsid_i         (sfd_tsid_i),
       .sfd_cls_i          (sfd_cls_i),
+      .sfd_kind_i         (sfd_kind_i),
+      .evt_tx_end_i       (evt_tx_end_i),
+      .tx_end_psel_i      (tx_end_psel_i),
+      .tx_end_final_i     (tx_end_final_i),
+      .tx_end_err_i       (tx_end_err_i),
+      .tx_end_lost_i      (tx_end_lost_i),
       .evt_ts_err_i       (evt_ts_err_i),
       .ts_err_code_i      (ts_err_code_i),
       .ts_err_tsid_i      (ts_err_tsid_i),

@@ -1,21 +1,22 @@
 `resetall
 `timescale 1ns / 1ps
 `default_nettype none
-// vg_tsu_txts: two-step TX timestamp completions.
-// Function: a start-of-frame event with a request (evt_sfd_i & sfd_tsreq_i, the cycle the
-// XGMII word holding the SFD leaves the framer) samples the clock; vg_tsu_tadd adds the
-// egress offset: TSU_PCS_LAT_CYC cycles (framer output to the PCS scrambled block), the
-// measured TX delay to the PMA, 68 UI (lane 0) or 34 UI (lane 4) to the first octet after
-// the SFD, times the increment, and cfg_egress_lat_ns_i. The completion
-// (VG_TS_CPL_* layout) crosses to the host domain through a vg_fifo_async of DEPTH words,
-// in transmit order. A completion that finds the FIFO full is dropped; the next one
-// written carries VG_TS_STAT_LOST; one without a measured delay VG_TS_STAT_NO_DELAY. An
-// error event (evt_ts_err_i) gives a completion in its turn with its code and time 0.
-// The per-lane offsets are rebuilt from their quasi-static inputs every 4 cycles.
+// vg_tsu_txts: two-step TX timestamp completions, held to the frame end.
+// Function: a start-of-frame event with a request (evt_sfd_i & sfd_tsreq_i) samples the
+// clock; vg_tsu_tadd adds the egress offset (TSU_PCS_LAT_CYC cycles, the measured TX delay,
+// 68 or 34 UI to the first octet after the SFD, times the increment, cfg_egress_lat_ns_i).
+// The completion is held per MAC context (express; preemptable: START and CONT) and is
+// written into a vg_fifo_async of DEPTH words to the host domain at that context's final
+// end event (evt_tx_end_i, delayed as the adder) with code 0, 2 (/E/ on a mPacket of the
+// frame) or 5 (continuation lost), the time kept. An error event (evt_ts_err_i, codes 1
+// and 3) is written in its turn with time 0. A completion that finds the FIFO full is
+// dropped and the next one carries VG_TS_STAT_LOST. Offsets are rebuilt every 4 cycles.
 // Every start-of-frame event's egress time also goes to tx_time_*_o (one-step Sync).
-// Latency: event to tx_time_valid_o 3, to evt_ts_avail_o 4 core cycles; to
-// m_axis_ts_tvalid_o 3 core cycles and 3 to 4 host cycles more. One event per cycle.
-// Handshake: m_axis_ts_* AXI4-Stream, single-beat completions.
+// Latency: evt_sfd_i to tx_time_valid_o 3; final end or error event to the FIFO write 3,
+// to evt_ts_avail_o 4; to m_axis_ts_tvalid_o 3 to 4 host cycles more. One event per cycle.
+// Handshake: m_axis_ts_* AXI4-Stream, single-beat completions; per context at most one
+// request between final end events, an end never with a request of its context, an
+// error event never with evt_sfd_i or evt_tx_end_i.
 // Clock domains: core (clk_core_i) and host (m_axis_ts_*). Reset: asynchronous, active low,
 // both asserted together. Parameters: DEPTH a power of two, 8..64.
 module vg_tsu_txts #(
@@ -43,8 +44,15 @@ module vg_tsu_txts #(
     input  wire         sfd_tsreq_i,
     input  wire [  7:0] sfd_tsid_i,
     input  wire [  2:0] sfd_cls_i,
+    input  wire [  2:0] sfd_kind_i,           // VG_MM_KIND_*: the MAC context
+    // end of a frame or mPacket on the line from the TX framer (core)
+    input  wire         evt_tx_end_i,         // never with a request of its context
+    input  wire         tx_end_psel_i,        // preemptable context
+    input  wire         tx_end_final_i,       // the frame's last mPacket
+    input  wire         tx_end_err_i,         // it ended with /E/
+    input  wire         tx_end_lost_i,        // the frame's continuation was discarded
     // a frame with a request that will not reach the line: an error completion (core)
-    input  wire         evt_ts_err_i,         // never in the cycle of evt_sfd_i
+    input  wire         evt_ts_err_i,         // never with evt_sfd_i or evt_tx_end_i
     input  wire [  2:0] ts_err_code_i,        // VG_TS_ERR_*, not 0
     input  wire [  7:0] ts_err_tsid_i,
     input  wire [  2:0] ts_err_cls_i,
@@ -150,13 +158,14 @@ module vg_tsu_txts #(
 
   // ---- event time plus offset ----
   wire                 req;
+  wire                 req_psel;  // the request's MAC context: preemptable
   wire [    OFF_W-1:0] off_sel;
   wire                 time_valid;  // the egress time of every start-of-frame event
   wire                 tadd_req;
+  wire                 tadd_psel;
   wire [          2:0] tadd_err;
   wire                 ev_valid;
   wire [    TAG_W-1:0] ev_tag;
-  wire                 tadd_valid;  // ... of a request: a completion
   wire [TSU_SEC_W-1:0] tadd_sec;
   wire [ TSU_NS_W-1:0] tadd_ns;
   wire [    TAG_W-1:0] tadd_tag;
@@ -165,16 +174,16 @@ module vg_tsu_txts #(
   wire                 unused_lane = ^sfd_lane_i[1:0];
 
   assign req = evt_sfd_i & sfd_tsreq_i;
-  assign tadd_valid = time_valid & (tadd_req | (tadd_err != 3'd0));
+  assign req_psel = (sfd_kind_i == VG_MM_KIND_START) | (sfd_kind_i == VG_MM_KIND_CONT);
   // An error completion takes the adder's slot of its cycle (no event then) and keeps its
-  // order with the completions of the frames before and after it.
+  // order with the completions of the frames that end before and after it.
   assign ev_valid = evt_sfd_i | evt_ts_err_i;
   assign ev_tag = evt_ts_err_i ? {2'b00, ts_err_cls_i, ts_err_tsid_i} :
       {~tx_delay_valid_i, ~cfg_en_i, sfd_cls_i, sfd_tsid_i};
   assign off_sel = sfd_lane_i[2] ? off_l4_q : off_l0_q;
 
   vg_tsu_tadd #(
-      .TAG_W(TAG_W + 4)
+      .TAG_W(TAG_W + 5)
   ) u_tadd (
       .clk_i     (clk_core_i),
       .rst_ni    (rst_core_ni),
@@ -184,39 +193,160 @@ module vg_tsu_txts #(
       .frac_i    (ptp_frac_i),
       .off_ns_i  (off_sel[OFF_W-1:TSU_FRAC_W]),
       .off_frac_i(off_sel[TSU_FRAC_W-1:0]),
-      .tag_i     ({req & ~evt_ts_err_i, evt_ts_err_i ? ts_err_code_i : 3'd0, ev_tag}),
+      .tag_i     ({req & ~evt_ts_err_i, req_psel, evt_ts_err_i ? ts_err_code_i : 3'd0, ev_tag}),
       .valid_o   (time_valid),
       .sec_o     (tadd_sec),
       .ns_o      (tadd_ns),
-      .tag_o     ({tadd_req, tadd_err, tadd_tag})
+      .tag_o     ({tadd_req, tadd_psel, tadd_err, tadd_tag})
   );
 
+  // ---- end events, delayed as the adder so that they keep their order with it ----
+  // A frame's end comes after its start-of-frame event, so its request's time is out of
+  // the adder before its end is: a short frame needs no wait.
+  localparam integer END_F_PSEL = 0;
+  localparam integer END_F_FINAL = 1;
+  localparam integer END_F_ERR = 2;
+  localparam integer END_F_LOST = 3;
+  localparam integer END_F_W = 4;
+
+  reg  [TSU_TADD_LAT-1:0] end_vld_q;
+  reg  [     END_F_W-1:0] end_fld_q                           [0:TSU_TADD_LAT-1];
+  wire                    end_vld;  // with the adder's output
+  wire [     END_F_W-1:0] end_fld;
+
+  always @(posedge clk_core_i or negedge rst_core_ni) begin
+    if (!rst_core_ni) begin
+      end_vld_q <= {TSU_TADD_LAT{1'b0}};
+    end else begin
+      end_vld_q <= {end_vld_q[TSU_TADD_LAT-2:0], evt_tx_end_i};
+    end
+  end
+
+  always @(posedge clk_core_i) begin : p_end_fld
+    integer k;
+    if (evt_tx_end_i) begin
+      end_fld_q[0] <= {tx_end_lost_i, tx_end_err_i, tx_end_final_i, tx_end_psel_i};
+    end
+    for (k = 1; k < TSU_TADD_LAT; k = k + 1) begin
+      if (end_vld_q[k-1]) begin
+        end_fld_q[k] <= end_fld_q[k-1];
+      end
+    end
+  end
+
+  assign end_vld = end_vld_q[TSU_TADD_LAT-1];
+  assign end_fld = end_fld_q[TSU_TADD_LAT-1];
+
+  // ---- held completions, one per MAC context (0 express, 1 preemptable) ----
+  localparam integer N_CTX = 2;
+  localparam integer HOLD_W = TAG_W + TSU_SEC_W + TSU_NS_W;  // {tag, seconds, ns}
+
+  reg  [ N_CTX-1:0] hold_vld_q;
+  reg  [ N_CTX-1:0] hold_vld_d;
+  reg  [ N_CTX-1:0] hold_err_q;  // a non-final mPacket of the frame ended with /E/
+  reg  [ N_CTX-1:0] hold_err_d;
+  reg  [HOLD_W-1:0] hold_q                                                         [0:N_CTX-1];
+  wire              hold_set;
+  wire              end_ctx;
+  wire              end_final;
+  wire              rel;  // the held completion of end_ctx goes to the FIFO
+  wire [HOLD_W-1:0] rel_hold;
+  reg  [       2:0] rel_code;
+  wire              err_wr;  // an error completion goes to the FIFO
+
+  assign hold_set  = time_valid & tadd_req;
+  assign end_ctx   = end_fld[END_F_PSEL];
+  assign end_final = end_vld & end_fld[END_F_FINAL];
+  assign rel       = end_final & hold_vld_q[end_ctx];
+  assign rel_hold  = hold_q[end_ctx];
+  assign err_wr    = time_valid & (tadd_err != 3'd0);
+
+  always @* begin
+    rel_code = VG_TS_ERR_NONE;
+    if (end_fld[END_F_LOST]) begin
+      rel_code = VG_TS_ERR_PREEMPT;
+    end else if (end_fld[END_F_ERR] || hold_err_q[end_ctx]) begin
+      rel_code = VG_TS_ERR_LINE;
+    end
+  end
+
+  // Held flag: set by a request's time, cleared by its context's final end.
+  always @* begin : p_hold_vld
+    integer c;
+    for (c = 0; c < N_CTX; c = c + 1) begin
+      hold_vld_d[c] = hold_vld_q[c];
+      if (end_final && (end_ctx == c[0])) begin
+        hold_vld_d[c] = 1'b0;
+      end
+      if (hold_set && (tadd_psel == c[0])) begin
+        hold_vld_d[c] = 1'b1;
+      end
+    end
+  end
+
+  // Error of a non-final mPacket, kept to the frame's final end.
+  always @* begin : p_hold_err
+    integer c;
+    for (c = 0; c < N_CTX; c = c + 1) begin
+      hold_err_d[c] = hold_err_q[c];
+      if (end_vld && (end_ctx == c[0])) begin
+        hold_err_d[c] = ~end_fld[END_F_FINAL] & (hold_err_q[c] | end_fld[END_F_ERR]);
+      end
+    end
+  end
+
+  always @(posedge clk_core_i or negedge rst_core_ni) begin
+    if (!rst_core_ni) begin
+      hold_vld_q <= {N_CTX{1'b0}};
+      hold_err_q <= {N_CTX{1'b0}};
+    end else begin
+      hold_vld_q <= hold_vld_d;
+      hold_err_q <= hold_err_d;
+    end
+  end
+
+  always @(posedge clk_core_i) begin : p_hold
+    integer c;
+    for (c = 0; c < N_CTX; c = c + 1) begin
+      if (hold_set && (tadd_psel == c[0])) begin
+        hold_q[c] <= {tadd_tag, tadd_sec, tadd_ns};
+      end
+    end
+  end
+
   // ---- completion FIFO into the host domain ----
+  wire             wr_valid;
   wire             fifo_wr_ready;
   wire             wr_fire;
   wire [CPL_W-1:0] wr_word;
   wire [CPL_W-1:0] rd_word;
   wire [   LW-1:0] unused_wr_level;
   wire [   LW-1:0] unused_rd_level;
+  wire [TAG_W-1:0] wr_tag;
   reg              lost_q;
   reg              lost_d;
   reg              avail_q;
   reg              drop_q;
 
-  assign wr_fire = tadd_valid & fifo_wr_ready;
-  // {error code, no delay, clock off, LOST, class, ID, seconds, ns}; an error has time 0
+  // A release and an error completion never share a cycle (an error event never comes
+  // with an end event); a release wins all the same.
+  assign wr_valid = rel | err_wr;
+  assign wr_fire = wr_valid & fifo_wr_ready;
+  assign wr_tag = rel ? rel_hold[HOLD_W-1-:TAG_W] : tadd_tag;
+  // {error code, no delay, clock off, LOST, class, ID, seconds, ns}; an error has time 0,
+  // a held completion keeps its time with every code
   assign wr_word = {
-    tadd_err,
-    tadd_tag[TAG_W-1-:2],
+    rel ? rel_code : tadd_err,
+    wr_tag[TAG_W-1-:2],
     lost_q,
-    tadd_tag[TAG_W-3:0],
-    (tadd_err != 3'd0) ? {(TSU_SEC_W + TSU_NS_W) {1'b0}} : {tadd_sec, tadd_ns}
+    wr_tag[TAG_W-3:0],
+    rel ? rel_hold[TSU_SEC_W+TSU_NS_W-1:0] : {(TSU_SEC_W + TSU_NS_W) {1'b0}}
   };
 
   // LOST is set by a drop and cleared by the completion that carries it.
   always @* begin
     lost_d = lost_q;
-    if (tadd_valid && !fifo_wr_ready) begin
+    if (wr_valid && !fifo_wr_ready) begin
       lost_d = 1'b1;
     end else if (wr_fire) begin
       lost_d = 1'b0;
@@ -231,7 +361,7 @@ module vg_tsu_txts #(
     end else begin
       lost_q  <= lost_d;
       avail_q <= wr_fire;
-      drop_q  <= tadd_valid & ~fifo_wr_ready;
+      drop_q  <= wr_valid & ~fifo_wr_ready;
     end
   end
 
@@ -242,7 +372,7 @@ module vg_tsu_txts #(
   ) u_fifo (
       .clk_wr_i  (clk_core_i),
       .rst_wr_ni (rst_core_ni),
-      .wr_valid_i(tadd_valid),
+      .wr_valid_i(wr_valid),
       .wr_ready_o(fifo_wr_ready),
       .wr_data_i (wr_word),
       .wr_level_o(unused_wr_level),

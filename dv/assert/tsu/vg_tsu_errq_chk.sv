@@ -1,15 +1,16 @@
 // vg_tsu_errq_chk: assertions for vg_tsu_errq, bound by module name. The queue's contract:
 // every error event taken from source A or B comes out once on evt_ts_err_o, in the order
 // taken (A before B in one cycle), with its code, ID and class; none is lost (never more
-// than DEPTH held); evt_ts_err_o never in a cycle of evt_sfd_i, and an event held in a
-// cycle without evt_sfd_i comes out in it; b_ready_o only while nothing is held; the
-// codes are not 0.
+// than DEPTH held); evt_ts_err_o never in a cycle of evt_sfd_i or evt_end_i, and an event
+// held in a cycle without either comes out in it; b_ready_o only while nothing is held;
+// the codes are not 0.
 module vg_tsu_errq_chk #(
     parameter int DEPTH = 4
 ) (
     input logic       clk_i,
     input logic       rst_ni,
     input logic       evt_sfd_i,
+    input logic       evt_end_i,
     input logic       a_valid_i,
     input logic [2:0] a_code_i,
     input logic [7:0] a_tsid_i,
@@ -57,12 +58,12 @@ module vg_tsu_errq_chk #(
   else $error("vg_tsu_errq_chk: more than %0d error events held (one lost)", DEPTH);
 
   a_not_in_sfd :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) evt_ts_err_o |-> !evt_sfd_i)
-  else $error("vg_tsu_errq_chk: error event in a start-of-frame cycle");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) evt_ts_err_o |-> !evt_sfd_i && !evt_end_i)
+  else $error("vg_tsu_errq_chk: error event in a start-of-frame or end cycle");
 
   a_prompt :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      n_held != 0 && !evt_sfd_i |-> evt_ts_err_o)
+      n_held != 0 && !evt_sfd_i && !evt_end_i |-> evt_ts_err_o)
   else $error("vg_tsu_errq_chk: error event held in a free slot");
 
   a_ready_empty :

@@ -8,10 +8,13 @@
 // with evt_pps_o and stays high max(width, 1) cycles.
 // Capture FIFO: the head holds while not popped, evt_capture_o shows a head, the overflow
 // flag falls only when a pop empties the FIFO.
-// Completions: a request comes only with the first fragment of a frame; each request
-// yields one completion in request order (ID and class kept) unless the FIFO was full, in
-// which case the next completion carries LOST, and so does each error event (its code,
-// time 0); the stream follows AXI4-Stream hold rules;
+// Completions: a request comes only with the first fragment of a frame; per MAC context at
+// most one request between final end events, and an end never with a request of its
+// context; each request yields one completion at its context's final end, in the order of
+// the end and error events (ID and class kept; code 5 for a lost continuation, 2 after /E/
+// on a mPacket of the frame, else 0, the time kept) unless the FIFO was full, in which
+// case the next completion carries LOST; each error event likewise (its code, time 0);
+// the stream follows AXI4-Stream hold rules;
 // the time is the request time plus the egress latency plus (192 + TX delay + 66 or 33)
 // sixty-fourths of the increment (3 cycles, the measured delay, the lane's point).
 module vg_tsu_top_chk (
@@ -55,6 +58,11 @@ module vg_tsu_top_chk (
     input logic [  2:0] ts_err_cls_i,
     input logic [  2:0] sfd_cls_i,
     input logic [  2:0] sfd_kind_i,
+    input logic         evt_tx_end_i,
+    input logic         tx_end_psel_i,
+    input logic         tx_end_final_i,
+    input logic         tx_end_err_i,
+    input logic         tx_end_lost_i,
     input logic [127:0] m_axis_ts_tdata_o,
     input logic         m_axis_ts_tvalid_o,
     input logic         m_axis_ts_tready_i,
@@ -332,23 +340,62 @@ module vg_tsu_top_chk (
   // Requests wait in req_q (core domain only); queued completions go to a ring written
   // in the core domain (cpl_ring, cpl_wr_q) and read in the host domain (cpl_rd_q).
   localparam int RING = 256;
-  req_t        req_q       [   $];
-  req_t        cpl_ring    [RING];
-  int unsigned cpl_wr_q;
-  int unsigned cpl_rd_q;
-  logic        drop_seen_q;
-  logic        cpl_bad;
-  logic        cpl_extra;
-  logic        req_extra;
+  req_t              req_q                                                            [   $];
+  req_t              cpl_ring                                                         [RING];
+  int unsigned       cpl_wr_q;
+  int unsigned       cpl_rd_q;
+  logic              drop_seen_q;
+  logic              cpl_bad;
+  logic              cpl_extra;
+  logic              req_extra;
+
+  // A request waits in its context's hold (hold_vld_q, hold_q) until the context's final
+  // end event moves it to req_q, with the code of the frame's end; error events go to
+  // req_q at once. The unit writes both in that order, a fixed 3 cycles later.
+  logic              req_ctx;
+  logic        [1:0] hold_vld_q;
+  logic        [1:0] hold_err_q;  // /E/ on a non-final mPacket of the context's frame
+  req_t              hold_q                                                           [   2];
+  logic              hold_twice;
+  logic              end_with_req;
+
+  assign req_ctx = (sfd_kind_i != KIND_EXPRESS);
 
   always_ff @(posedge clk_core_i or negedge rst_core_ni) begin
     if (!rst_core_ni) begin
       req_q.delete();
-      cpl_wr_q    <= 0;
-      drop_seen_q <= 1'b0;
-      req_extra   <= 1'b0;
+      cpl_wr_q     <= 0;
+      drop_seen_q  <= 1'b0;
+      req_extra    <= 1'b0;
+      hold_vld_q   <= 2'b00;
+      hold_err_q   <= 2'b00;
+      hold_twice   <= 1'b0;
+      end_with_req <= 1'b0;
     end else begin
-      req_extra <= 1'b0;
+      logic [1:0] vld;
+      logic [1:0] herr;
+      vld  = hold_vld_q;
+      herr = hold_err_q;
+      req_extra    <= 1'b0;
+      hold_twice   <= 1'b0;
+      end_with_req <= 1'b0;
+      if (evt_tx_end_i) begin
+        int c;
+        c = int'(tx_end_psel_i);
+        if (evt_sfd_i && sfd_tsreq_i && req_ctx == tx_end_psel_i) end_with_req <= 1'b1;
+        if (tx_end_final_i) begin
+          if (vld[c]) begin
+            req_t r;
+            r     = hold_q[c];
+            r.err = tx_end_lost_i ? 3'd5 : (tx_end_err_i || herr[c]) ? 3'd2 : 3'd0;
+            req_q.push_back(r);
+          end
+          vld[c]  = 1'b0;
+          herr[c] = 1'b0;
+        end else begin
+          herr[c] = herr[c] | tx_end_err_i;
+        end
+      end
       if (evt_sfd_i && sfd_tsreq_i) begin
         req_t r;
         int   n64;
@@ -359,7 +406,9 @@ module vg_tsu_top_chk (
         r.t_hi = r.t_lo + 96'(n64 / 64 + 3);
         r.lost = 1'b0;
         r.err = 3'd0;
-        req_q.push_back(r);
+        if (vld[int'(req_ctx)]) hold_twice <= 1'b1;
+        hold_q[int'(req_ctx)] <= r;
+        vld[int'(req_ctx)] = 1'b1;
       end
       if (evt_ts_err_i) begin
         req_t r;
@@ -371,6 +420,8 @@ module vg_tsu_top_chk (
         r.err  = ts_err_code_i;
         req_q.push_back(r);
       end
+      hold_vld_q <= vld;
+      hold_err_q <= herr;
       if (evt_ts_avail_o || cpl_drop_i) begin
         if (req_q.size() == 0) begin
           req_extra <= 1'b1;
@@ -389,6 +440,29 @@ module vg_tsu_top_chk (
       end
     end
   end
+
+  // Per context at most one request between final ends (the held completion would be
+  // overwritten), and an end event never in the cycle of a request of its context.
+  a_one_req_per_ctx :
+  assert property (@(posedge clk_core_i) disable iff (!rst_core_ni) !hold_twice)
+  else $error("vg_tsu_top_chk: a second request of a context before its final end");
+
+  a_end_not_with_req :
+  assert property (@(posedge clk_core_i) disable iff (!rst_core_ni) !end_with_req)
+  else $error("vg_tsu_top_chk: end event in the cycle of a request of its context");
+
+  a_end_known :
+  assert property (@(posedge clk_core_i) disable iff (!rst_core_ni) !$isunknown(
+      evt_tx_end_i
+  ) && (!evt_tx_end_i || !$isunknown(
+      {tx_end_psel_i, tx_end_final_i, tx_end_err_i, tx_end_lost_i}
+  )))
+  else $error("vg_tsu_top_chk: unknown end event");
+
+  a_lost_final :
+  assert property (@(posedge clk_core_i) disable iff (!rst_core_ni)
+      evt_tx_end_i && tx_end_lost_i |-> tx_end_psel_i && tx_end_final_i)
+  else $error("vg_tsu_top_chk: lost continuation that is not a final preemptable end");
 
   always_ff @(posedge clk_host_i or negedge rst_host_ni) begin
     if (!rst_host_ni) begin
@@ -421,11 +495,12 @@ module vg_tsu_top_chk (
   end
 
   // An error completion comes from a frame that does not reach the line: never together
-  // with a start-of-frame event, and always with an error code.
+  // with a start-of-frame or end event, and always with code 1 or 3 (2 and 5 are the
+  // held completions' own).
   a_err_alone :
   assert property (@(posedge clk_core_i) disable iff (!rst_core_ni)
-      evt_ts_err_i |-> !evt_sfd_i && ts_err_code_i != 3'd0)
-  else $error("vg_tsu_top_chk: error completion with a start-of-frame event or code 0");
+      evt_ts_err_i |-> !evt_sfd_i && !evt_tx_end_i && ts_err_code_i != 3'd0)
+  else $error("vg_tsu_top_chk: error completion with a start-of-frame or end event, or code 0");
 
   a_cpl_order :
   assert property (@(posedge clk_host_i) disable iff (!rst_host_ni) !cpl_bad)

@@ -1,5 +1,6 @@
 // tsu_cpl_sb: scoreboard of the TX timestamp completions. Expected completions come from
-// the model in request order; the host-side monitor takes each beat of m_axis_ts_*. A
+// the model in the order of the frames' ends (each with the code of its end); the
+// host-side monitor takes each beat of m_axis_ts_*. A
 // completion may be missing only when the completion FIFO was full (the overflow phase
 // allows it): then the next completion must carry LOST, and LOST is an error otherwise.
 class tsu_cpl_sb;
@@ -9,6 +10,7 @@ class tsu_cpl_sb;
     bit [47:0] sec;
     bit [29:0] ns;
     bit        clk_off;
+    bit [2:0]  code;     // error code: 0, 2 or 5 (the time is kept with each)
   } cpl_t;
 
   virtual tsu_if vif;
@@ -68,10 +70,11 @@ class tsu_cpl_sb;
     e = exp_q.pop_front();
     if (d[87:80] != e.id || d[90:88] != e.cls || d[79:32] != e.sec || d[29:0] != e.ns ||
         d[97] != e.clk_off || lost != (skipped > 0) || d[31:30] != 2'd0 ||
-        d[95:91] != '0 || d[127:98] != '0) begin
-      $display("tsu_cpl_sb: got id %0d cls %0d %0d.%09d lost %0d off %0d; expected id %0d",
-               d[87:80], d[90:88], d[79:32], d[29:0], lost, d[97], e.id,
-               " cls %0d %0d.%09d lost %0d off %0d", e.cls, e.sec, e.ns, skipped > 0, e.clk_off);
+        d[101:99] != e.code || d[95:91] != '0 || d[127:102] != '0 || d[98] != 1'b0) begin
+      $display("tsu_cpl_sb: got id %0d cls %0d %0d.%09d lost %0d off %0d code %0d; expected",
+               d[87:80], d[90:88], d[79:32], d[29:0], lost, d[97], d[101:99], " id %0d cls %0d",
+               e.id, e.cls, " %0d.%09d lost %0d off %0d code %0d", e.sec, e.ns, skipped > 0,
+               e.clk_off, e.code);
       errors++;
     end else begin
       matched++;

@@ -50,6 +50,12 @@ interface tsu_if;
   logic                ts_tvalid;
   logic                ts_tready;
   logic                evt_ts_avail;
+  // TX end events of the framer
+  logic                evt_tx_end;
+  logic                tx_end_psel;
+  logic                tx_end_final;
+  logic                tx_end_err;
+  logic                tx_end_lost;
   // error completions
   logic                evt_ts_err;
   logic        [  2:0] ts_err_code;

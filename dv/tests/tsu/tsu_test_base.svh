@@ -74,6 +74,11 @@ class tsu_test_base;
     vif.sfd_tsid           = '0;
     vif.sfd_cls            = '0;
     vif.sfd_kind           = '0;
+    vif.evt_tx_end         = 1'b0;
+    vif.tx_end_psel        = 1'b0;
+    vif.tx_end_final       = 1'b0;
+    vif.tx_end_err         = 1'b0;
+    vif.tx_end_lost        = 1'b0;
     vif.ts_tready          = 1'b0;
   endtask
 
@@ -201,9 +206,28 @@ class tsu_test_base;
     vif.cap_pop = 1'b0;
   endtask
 
-  // One start-of-frame event in the next cycle; a request is expected back as a completion.
+  // One end event of a context in the next cycle.
+  task tx_end(bit psel, bit final_end, bit err, bit lost);
+    @(negedge vif.clk_core);
+    vif.evt_tx_end   = 1'b1;
+    vif.tx_end_psel  = psel;
+    vif.tx_end_final = final_end;
+    vif.tx_end_err   = err;
+    vif.tx_end_lost  = lost;
+    @(negedge vif.clk_core);
+    vif.evt_tx_end = 1'b0;
+  endtask
+
+  // One start-of-frame event in the next cycle and the end of its frame right after it
+  // (before the time is out of the adder), the way the frame ends drawn at random: on the
+  // line with /T/, with /E/ (code 2), or for a START frame a non-final mPacket first
+  // (with or without /E/) or a lost continuation (code 5). A request is expected back as
+  // a completion with the time and that code, at its frame's end.
   task sfd(bit lane4, bit tsreq, bit [7:0] id, bit [2:0] cls, bit start_kind);
-    int unsigned cyc;
+    int unsigned       cyc;
+    int unsigned       how;
+    bit                err_part;
+    bit          [2:0] code;
     @(negedge vif.clk_core);
     vif.evt_sfd   = 1'b1;
     vif.sfd_lane  = lane4 ? 3'd4 : 3'd0;
@@ -212,20 +236,51 @@ class tsu_test_base;
     vif.sfd_cls   = cls;
     vif.sfd_kind  = start_kind ? 3'd1 : 3'd0;
     cyc           = vif.cyc;
+    // drawn from the ID and the cycle, so that the test's random stream stays as it was
+    how           = (cyc * 7 + 32'(id) * 13) % 100;
+    err_part      = cyc[1];
+    code          = 3'd0;
     @(negedge vif.clk_core);
     vif.evt_sfd   = 1'b0;
     vif.sfd_tsreq = 1'b0;
+    // the model has the time of the event cycle now
     if (tsreq) begin
       tsu_cpl_sb::cpl_t c;
       longint unsigned  s;
       longint unsigned  n;
       tsu_model::to_sec_ns(model.cpl_time(cyc, lane4, vif.cfg_egress_lat_ns, vif.tx_delay), s, n);
+      if (how >= 80) code = 3'd2;
+      if (start_kind && how >= 60 && how < 80) code = err_part ? 3'd2 : 3'd0;
+      if (start_kind && how >= 90) code = 3'd5;
       c.id      = id;
       c.cls     = cls;
       c.sec     = s[47:0];
       c.ns      = n[29:0];
       c.clk_off = !vif.cfg_en;
+      c.code    = code;
       sb.expect_cpl(c);
+    end
+    if (start_kind && how >= 60 && how < 80) begin
+      // a START that is continued: its end, then the CONT's end closes the frame
+      vif.evt_tx_end   = 1'b1;
+      vif.tx_end_psel  = 1'b1;
+      vif.tx_end_final = 1'b0;
+      vif.tx_end_err   = err_part;
+      vif.tx_end_lost  = 1'b0;
+      @(negedge vif.clk_core);
+      vif.evt_tx_end = 1'b0;
+      tx_end(1'b1, 1'b1, 1'b0, 1'b0);
+    end else if (start_kind && how >= 90) begin
+      tx_end(1'b1, 1'b0, 1'b0, 1'b0);
+      tx_end(1'b1, 1'b1, 1'b0, 1'b1);
+    end else begin
+      vif.evt_tx_end   = 1'b1;
+      vif.tx_end_psel  = start_kind;
+      vif.tx_end_final = 1'b1;
+      vif.tx_end_err   = (how >= 80);
+      vif.tx_end_lost  = 1'b0;
+      @(negedge vif.clk_core);
+      vif.evt_tx_end = 1'b0;
     end
   endtask
 endclass
