@@ -313,6 +313,31 @@ top_gw10_ptp_errcpl_q    gateway 10G  error completions of the queue manager's d
                                       1, per kind in part 2; none for a discarded frame
                                       without a request
 top_sp10_ptp_errcpl_q    sensor 10G   the same in the sensor-port configuration
+top_gw10_ptp_errcpl_ct   gateway 10G  completions held to the frame end: requesting
+                                      cut-through frames of an express class, one at a
+                                      time, a quarter with a host stall past the line's
+                                      need (underrun), a quarter with a TKEEP hole after
+                                      they opened, some without a request; one completion
+                                      per request in end order, VG_TS_ERR_LINE for the
+                                      frames that ended with /E/, code 0 for the others,
+                                      each with the model's time of its first octet after
+                                      the SFD at the PMA within 1 ns plus 1/64 increment;
+                                      TREADY back-pressure and a stretch without TREADY
+top_gw25_ptp_errcpl_ct   gateway 25G  the same at 25G
+top_sp10_ptp_errcpl_ct   sensor 10G   the same in the sensor-port configuration
+top_gw10_ptp_errcpl_mm   gateway 10G  completions in frame-end order with preemption:
+                                      requesting 1500-octet preemptable frames with a
+                                      requesting express frame over each (its completion
+                                      first when the frame was fragmented); then with
+                                      MM_CTRL.HOLD raised after the first fragment, an
+                                      express frame in the hold, a loss of signal and the
+                                      hold released into the remote fault: the framer
+                                      discards the continuation (TX_FAULT_DROP), code 0
+                                      for the express frame, then VG_TS_ERR_PREEMPT with
+                                      the preempted frame's start time; TREADY
+                                      back-pressure
+top_gw25_ptp_errcpl_mm   gateway 25G  the same at 25G
+top_sp10_ptp_errcpl_mm   sensor 10G   the same in the sensor-port configuration
 top_gw10_ptp_clkoff      gateway 10G  PTP_CTRL.EN low: PTP_TIME reads stand, a set and an
                                       adjust still apply, a capture is the standing time;
                                       enabled again, the clock counts on
@@ -901,11 +926,16 @@ its check does not exist yet.
      - top_*_ptp_errcpl_q, top_*_ptp_txts
      - vg_tsu_errq_chk, vg_txq_wr_chk
      - run
-   * - Error completions of frames ended in error on the line, aborts, lost preempted
-       frames
+   * - Completions held to the frame end: frames ended in error on the line (code 2),
+       lost preempted frames (code 5), frame-end order with preemption
+     - unit: tsu_smoke, tsu_smoke_10g; top level: top_*_ptp_errcpl_ct,
+       top_*_ptp_errcpl_mm, check_ts_completions in every top-level test
+     - vg_tsu_top_chk, vg_tsu_errq_chk, vg_txfr_end_chk
+     - run
+   * - Aborts (code 4)
      - none
      - none
-     - not built
+     - cannot occur (the architecture, "Completions with an error status")
    * - Statistics (RMON, IEEE 802.3 Clause 30, per class, drops)
      - unit: stat_rate, stat_clear; top level: check_stats (every counter against the
        model, through the window) in loopback, random, Scapy, tail-drop and the flow

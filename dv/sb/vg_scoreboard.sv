@@ -16,12 +16,13 @@ class vg_scoreboard;
   int unsigned added = 0, matched = 0, dropped = 0, bad_accepted = 0;
   int unsigned errors = 0;
   string first_error = "";
-  // timestamp request IDs of the matched frames that asked for one, in arrival order (an
-  // express frame that preempted a frame arrives before it, though it started later), and
-  // of the frames allowed to go missing (may_drop) that asked for one: such a frame may
-  // have started on the line before it was lost, so its completion may exist or not
+  // timestamp request IDs of the matched frames that asked for one, in arrival order, which
+  // is the order of the frames' ends on the line (an express frame that preempted a frame
+  // arrives before it, though it started later; a preempted frame arrives with its last
+  // fragment), and of the frames allowed to go missing (may_drop) that asked for one: such
+  // a frame may have started on the line before it was lost, so its completion may exist
+  // or not
   bit [7:0] ts_ids[$];
-  longint ts_start_bits[$];  // line position of each of those frames' start
   bit [7:0] ts_ids_lost[$];
   // with keep_matched set, every matched frame in order, with the class of its match (the
   // frame object may be reused by its route afterwards)
@@ -82,10 +83,7 @@ class vg_scoreboard;
       matched_q.push_back(a);
       matched_cls.push_back(c);
     end
-    if (e.tsreq) begin
-      ts_ids.push_back(e.tsid);
-      ts_start_bits.push_back(a.line_start_bit);
-    end
+    if (e.tsreq) ts_ids.push_back(e.tsid);
     if (check_sideband) begin
       // A frame in flight during a disturbance (may_drop, while tolerate_bad) may arrive
       // intact but with an error status, when the error hit its end (e.g. its /T/ block
@@ -172,13 +170,10 @@ class vg_scoreboard;
     foreach (q[c]) q[c].delete();
   endfunction
 
-  // The matched timestamp request IDs in the order their frames started on the line.
-  function void ts_ids_by_start(output bit [7:0] ids[$]);
-    int idx[$];
-    foreach (ts_ids[i]) idx.push_back(i);
-    idx.sort(i) with (ts_start_bits[i]);
-    ids.delete();
-    foreach (idx[k]) ids.push_back(ts_ids[idx[k]]);
+  // The matched timestamp request IDs in the order their frames ended on the line, the
+  // order of their completions (the architecture, "Completions with an error status").
+  function void ts_ids_by_end(output bit [7:0] ids[$]);
+    ids = ts_ids;
   endfunction
 
   function string summary();

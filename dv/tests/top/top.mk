@@ -281,3 +281,16 @@ TOP_TESTS_FSP := \
   top_gw25_pwr_gate_wake:gateway:423:+far~+rate25g
 TEST_NAMES += $(foreach t,$(TOP_TESTS_FSP),$(word 1,$(subst :, ,$(t))))
 $(foreach t,$(TOP_TESTS_FSP),$(eval $(call top_test_rule,$(t))))
+
+# Completions held to the frame end: cut-through frames ending in error on the line (code
+# 2) and preempted frames whose continuation is lost on a link fault (code 5), in
+# frame-end order with preemption (name | configuration | seed | plusargs).
+TOP_TESTS_TSERR := \
+  top_gw10_ptp_errcpl_ct:gateway:160: \
+  top_gw25_ptp_errcpl_ct:gateway:161:+rate25g \
+  top_sp10_ptp_errcpl_ct:sensor_port:230: \
+  top_gw10_ptp_errcpl_mm:gateway:162: \
+  top_gw25_ptp_errcpl_mm:gateway:163:+rate25g \
+  top_sp10_ptp_errcpl_mm:sensor_port:231:
+TEST_NAMES += $(foreach t,$(TOP_TESTS_TSERR),$(word 1,$(subst :, ,$(t))))
+$(foreach t,$(TOP_TESTS_TSERR),$(eval $(call top_test_rule,$(t))))

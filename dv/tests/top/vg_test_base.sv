@@ -412,19 +412,26 @@ class vg_test_base;
   endtask
 
   // TX two-step timestamps: exactly one completion per transmitted frame that asked for one,
-  // in the order the frames left (request IDs, from the line scoreboard's matched frames);
+  // in the order the frames ended on the line (request IDs, from the line scoreboard's
+  // matched frames), each without an error code;
   // a frame that was allowed to go missing may have one too (it can have started on the
   // line before it was lost); every requesting frame the model discards has one with error
   // code 1, in host order among those. The completion times are checked by the PTP tests.
   localparam int TS_CPL_ID_LSB = 80;  // completion layout: request ID in [87:80]
   localparam int TS_CPL_ERR_LSB = 99;  // error code in [101:99]
+  // Requesting frames that a test made end in error on the line or lose their
+  // continuation: {code 2 or 5, ID}, in the order of their ends; their completions come
+  // with that code in this order among themselves (their place among the others is the
+  // test's to check).
+  bit [10:0] ts_err_end[$];
 
   function void check_ts_completions();
     int       j = 0;
     bit [7:0] want[$];
     bit [7:0] lost[$] = env.tx_sb.ts_ids_lost;
     int       jd = 0;
-    env.tx_sb.ts_ids_by_start(want);
+    int       je = 0;
+    env.tx_sb.ts_ids_by_end(want);
     foreach (env.ts.cpl[i]) begin
       bit [7:0] id = env.ts.cpl[i][TS_CPL_ID_LSB+:8];
       int       k[$];
@@ -440,7 +447,15 @@ class vg_test_base;
                              id));
         return;
       end
+      if (je < ts_err_end.size() && {env.ts.cpl[i][TS_CPL_ERR_LSB+:3], id} == ts_err_end[je])
+      begin
+        je++;
+        continue;
+      end
       if (j < want.size() && id == want[j]) begin
+        if (env.ts.cpl[i][TS_CPL_ERR_LSB+:3] != 3'd0)
+          collect(1, $sformatf("completion %0d (ID %02h) of a transmitted frame has code %0d", i,
+                               id, env.ts.cpl[i][TS_CPL_ERR_LSB+:3]));
         j++;
         continue;
       end
@@ -453,11 +468,24 @@ class vg_test_base;
           1, $sformatf(
           "timestamp completion %0d has ID %02h, which no transmitted frame asked for next", i, id
           ));
+      begin
+        string w = "";
+        string c = "";
+        for (int m = j; m < want.size() && m < j + 6; m++) w = {w, $sformatf(" %02h", want[m])};
+        for (int m = i; m < env.ts.cpl.size() && m < i + 6; m++)
+          c = {c, $sformatf(" %02h/%0d", env.ts.cpl[m][TS_CPL_ID_LSB+:8],
+                            env.ts.cpl[m][TS_CPL_ERR_LSB+:3])};
+        $display("timestamp completions from %0d:%s; transmitted requests expected next:%s", i, c,
+                 w);
+      end
       return;
     end
     if (j != want.size())
       collect(1, $sformatf("%0d transmitted frames asked for a timestamp, %0d completions came",
                            want.size(), j));
+    if (je != ts_err_end.size())
+      collect(1, $sformatf("%0d frames ended in error or lost their continuation, %0d completions",
+                           ts_err_end.size(), je));
     for (int m = jd; m < env.ts_ids_disc.size(); m++)
       if (!env.ts_ids_disc[m][8]) begin
         collect(1, $sformatf("discarded request ID %02h has no completion",

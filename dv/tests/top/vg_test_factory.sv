@@ -254,6 +254,14 @@ class vg_test_factory;
         vg_test_pwr_gate_wake t = new(name);
         return t;
       end
+      "top_gw10_ptp_errcpl_ct", "top_gw25_ptp_errcpl_ct", "top_sp10_ptp_errcpl_ct": begin
+        vg_test_ptp_errcpl_ct t = new(name);
+        return t;
+      end
+      "top_gw10_ptp_errcpl_mm", "top_gw25_ptp_errcpl_mm", "top_sp10_ptp_errcpl_mm": begin
+        vg_test_ptp_errcpl_mm t = new(name);
+        return t;
+      end
       default: return null;
     endcase
   endfunction

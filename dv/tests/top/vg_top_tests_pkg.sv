@@ -79,5 +79,7 @@ package vg_top_tests_pkg;
   `include "vg_test_pwr_quiesce_pfc.sv"
   `include "vg_test_pwr_quiesce_wake.sv"
   `include "vg_test_pwr_gate_wake.sv"
+  `include "vg_test_ptp_errcpl_ct.sv"
+  `include "vg_test_ptp_errcpl_mm.sv"
   `include "vg_test_factory.sv"
 endpackage
