@@ -281,6 +281,17 @@ end event follows the /T/ word's cycle at the framer output, so a completion is 
 about 3 + 3 cycles (the framer and this unit) after the frame's /T/ leaves the framer
 instead of 3 cycles after its SFD.
 
+Tests: ``tsu_smoke`` and ``tsu_smoke_10g`` (codes 0, 2 and 5 with the time, an end right
+after each start), ``top_*_ptp_errcpl_ct`` (codes 0 and 2 of cut-through frames, the time
+within 0.994 ns of the model at 10G, 0.958 ns at 25G), ``top_*_ptp_errcpl_mm`` (frame-end
+order with preemption, code 5), and in every top-level test the completions in the order
+of the frames' ends (the test plan). A planted fault, the completion written when the
+request's time is out of the adder (the start order, code from a stale end), stopped
+``top_gw10_ptp_errcpl_mm`` and ``top_gw10_ptp_errcpl_ct`` at ``vg_tsu_top_chk``
+(``a_req_no_extra``), and with the time-stamp unit's checkers left out of the build both
+tests failed on their own checks (the express frame's completion not first; code 5 for an
+intact frame).
+
 Error-completion queue ``vg_tsu_errq`` (``DEPTH`` 4 or 8; 4 at the top level, in the core
 domain in front of ``evt_ts_err_i``): two sources, A (framer, code 3) and B (queue
 manager, code 1), each at most one event per cycle, are written in the cycle they come
@@ -474,6 +485,7 @@ oldest queued one (ID, class, LOST after a drop, code 5 for a lost continuation,
 egress latency plus (192 + TX delay + 66 or 33) sixty-fourths of the increment's whole ns
 and that plus 3 ns and 1 ns per cycle of the offset (the increment's fraction); the
 completion stream held while not taken, known, nanoseconds below 10^9 and reserved bits 0;
+a completion dropped only while the FIFO was full (no completion lost while it has room);
 an error event never in a start-of-frame or end cycle and never with code 0, its
 completion in order with that code and time 0. The gray count cells carry their own
 checkers (``vg_gray_cnt_chk``: one bit per step, the gray of the count;

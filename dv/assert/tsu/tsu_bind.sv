@@ -49,7 +49,8 @@ bind vg_tsu_top vg_tsu_top_chk u_vg_tsu_top_chk (
     .m_axis_ts_tvalid_o (m_axis_ts_tvalid_o),
     .m_axis_ts_tready_i (m_axis_ts_tready_i),
     .evt_ts_avail_o     (evt_ts_avail_o),
-    .cpl_drop_i         (u_txts.evt_cpl_drop_o)
+    .cpl_drop_i         (u_txts.evt_cpl_drop_o),
+    .cpl_full_i         (!u_txts.fifo_wr_ready)
 );
 
 // Binds the error-completion queue checker to its module, by module name.

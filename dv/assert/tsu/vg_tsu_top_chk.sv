@@ -13,7 +13,8 @@
 // context; each request yields one completion at its context's final end, in the order of
 // the end and error events (ID and class kept; code 5 for a lost continuation, 2 after /E/
 // on a mPacket of the frame, else 0, the time kept) unless the FIFO was full, in which
-// case the next completion carries LOST; each error event likewise (its code, time 0);
+// case the next completion carries LOST (and only then); each error event likewise (its
+// code, time 0);
 // the stream follows AXI4-Stream hold rules;
 // the time is the request time plus the egress latency plus (192 + TX delay + 66 or 33)
 // sixty-fourths of the increment (3 cycles, the measured delay, the lane's point).
@@ -67,7 +68,8 @@ module vg_tsu_top_chk (
     input logic         m_axis_ts_tvalid_o,
     input logic         m_axis_ts_tready_i,
     input logic         evt_ts_avail_o,
-    input logic         cpl_drop_i
+    input logic         cpl_drop_i,
+    input logic         cpl_full_i
 );
 
   localparam logic [29:0] NS_1S = 30'd1_000_000_000;
@@ -458,6 +460,13 @@ module vg_tsu_top_chk (
       {tx_end_psel_i, tx_end_final_i, tx_end_err_i, tx_end_lost_i}
   )))
   else $error("vg_tsu_top_chk: unknown end event");
+
+  // No completion is lost while the FIFO has room: a drop only when it was full.
+  a_drop_only_full :
+  assert property (@(posedge clk_core_i) disable iff (!rst_core_ni) cpl_drop_i |-> $past(
+      cpl_full_i
+  ))
+  else $error("vg_tsu_top_chk: completion dropped while the FIFO had room");
 
   a_lost_final :
   assert property (@(posedge clk_core_i) disable iff (!rst_core_ni)

@@ -290,7 +290,7 @@ TOP_TESTS_TSERR := \
   top_gw25_ptp_errcpl_ct:gateway:161:+rate25g \
   top_sp10_ptp_errcpl_ct:sensor_port:230: \
   top_gw10_ptp_errcpl_mm:gateway:162: \
-  top_gw25_ptp_errcpl_mm:gateway:163:+rate25g \
+  top_gw25_ptp_errcpl_mm:gateway:164:+rate25g \
   top_sp10_ptp_errcpl_mm:sensor_port:231:
 TEST_NAMES += $(foreach t,$(TOP_TESTS_TSERR),$(word 1,$(subst :, ,$(t))))
 $(foreach t,$(TOP_TESTS_TSERR),$(eval $(call top_test_rule,$(t))))
