@@ -452,6 +452,15 @@ class vg_test_base;
         je++;
         continue;
       end
+      // IDs may repeat: a completion with an error code is first taken as that of a frame
+      // allowed to go missing
+      if (env.ts.cpl[i][TS_CPL_ERR_LSB+:3] != 3'd0) begin
+        k = lost.find_first_index(x) with (x == id);
+        if (k.size() != 0) begin
+          lost.delete(k[0]);
+          continue;
+        end
+      end
       if (j < want.size() && id == want[j]) begin
         if (env.ts.cpl[i][TS_CPL_ERR_LSB+:3] != 3'd0)
           collect(1, $sformatf("completion %0d (ID %02h) of a transmitted frame has code %0d", i,
