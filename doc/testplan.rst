@@ -1012,6 +1012,9 @@ design (one core period + 1 ns)            top_gw10_ptp_onestep;     top_gw25_pt
                                            sensor 0.27 .. 0.97 ns
 PTP_TIME_NS sample, core cycles after the  at most 7                 at most 10
 start of the read access                   top_gw10_ptp_time         top_gw25_ptp_time
+cut-through completion, codes 0 and 2      worst 0.994 ns            worst 0.958 ns
+(/E/), largest absolute error (1 ns +      top_gw10_ptp_errcpl_ct;   top_gw25_ptp_errcpl_ct
+1/64 increment)                            sensor 0.994 ns
 =========================================  ========================  =====================
 
 The TX figures come from one start-up of the link per run; the TX delay is measured by
