@@ -40,11 +40,17 @@ bind vg_tsu_top vg_tsu_top_chk u_vg_tsu_top_chk (
     .sfd_tsid_i         (sfd_tsid_i),
     .sfd_cls_i          (sfd_cls_i),
     .sfd_kind_i         (sfd_kind_i),
+    .evt_tx_end_i       (evt_tx_end_i),
+    .tx_end_psel_i      (tx_end_psel_i),
+    .tx_end_final_i     (tx_end_final_i),
+    .tx_end_err_i       (tx_end_err_i),
+    .tx_end_lost_i      (tx_end_lost_i),
     .m_axis_ts_tdata_o  (m_axis_ts_tdata_o),
     .m_axis_ts_tvalid_o (m_axis_ts_tvalid_o),
     .m_axis_ts_tready_i (m_axis_ts_tready_i),
     .evt_ts_avail_o     (evt_ts_avail_o),
-    .cpl_drop_i         (u_txts.evt_cpl_drop_o)
+    .cpl_drop_i         (u_txts.evt_cpl_drop_o),
+    .cpl_full_i         (!u_txts.fifo_wr_ready)
 );
 
 // Binds the error-completion queue checker to its module, by module name.
@@ -54,6 +60,7 @@ bind vg_tsu_errq vg_tsu_errq_chk #(
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .evt_sfd_i    (evt_sfd_i),
+    .evt_end_i    (evt_end_i),
     .a_valid_i    (a_valid_i),
     .a_code_i     (a_code_i),
     .a_tsid_i     (a_tsid_i),
