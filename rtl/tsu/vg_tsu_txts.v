@@ -75,7 +75,6 @@ module vg_tsu_txts #(
 
   localparam integer LW = $clog2(DEPTH) + 1;
   localparam integer OFF_W = TSU_ADD_W + TSU_FRAC_W;
-  localparam integer N_W = 14;  // multiplier count, 1/64 core cycle
   localparam integer TAG_W = VG_TSID_W + VG_CLS_W + 2;  // {no delay, clock off, class, ID}
   // FIFO word: {status, class, ID, seconds, nanoseconds}
   localparam integer CPL_NS_LSB = 0;
@@ -96,65 +95,28 @@ module vg_tsu_txts #(
   endgenerate
 
   // ---- offsets per lane, {ns, fraction}, in 1/64 core cycle times the increment ----
-  // One multiplier serves both lanes on alternate cycles (all its inputs are quasi-
-  // static): TSU_PCS_LAT_CYC cycles, the measured TX delay and the lane's UI to the first
-  // octet after the SFD, times the increment, plus the egress latency.
-  localparam integer N_PCS_I = TSU_PCS_LAT_CYC * 64;
-  localparam integer N_LANE0_I = TSU_TX_LANE0_64;
-  localparam integer N_LANE4_I = TSU_TX_LANE4_64;
-  localparam [N_W-1:0] N_PCS = N_PCS_I[N_W-1:0];
-  localparam [N_W-1:0] N_LANE0 = N_LANE0_I[N_W-1:0];
-  localparam [N_W-1:0] N_LANE4 = N_LANE4_I[N_W-1:0];
+  // TSU_PCS_LAT_CYC cycles, the measured TX delay and the lane's UI to the first octet
+  // after the SFD, times the increment, plus the egress latency (vg_tsu_txoff).
+  localparam integer N_LANE0_I = TSU_PCS_LAT_CYC * 64 + TSU_TX_LANE0_64;
+  localparam integer N_LANE4_I = TSU_PCS_LAT_CYC * 64 + TSU_TX_LANE4_64;
 
-  reg              lane_sel_q;  // lane of the operands entering the multiplier
-  reg              lane_s1_q;
-  reg              lane_s2_q;
-  reg  [OFF_W-1:0] off_l0_q;
-  reg  [OFF_W-1:0] off_l4_q;
-  reg  [  N_W-1:0] n_sel;
-  wire [  N_W-1:0] n_dly;
-  wire             mul_valid;
-  wire [     63:0] mul_prod;
+  wire [OFF_W-1:0] off_l0;
+  wire [OFF_W-1:0] off_l4;
 
-  assign n_dly = tx_delay_valid_i ? {{(N_W - VG_TS_DLY_W) {1'b0}}, tx_delay_i} : {N_W{1'b0}};
-
-  always @* begin
-    n_sel = N_PCS + n_dly + (lane_sel_q ? N_LANE4 : N_LANE0);
-  end
-
-  vg_tsu_mul #(
-      .N_W(N_W)
-  ) u_mul (
-      .clk_i      (clk_core_i),
-      .rst_ni     (rst_core_ni),
-      .valid_i    (1'b1),
-      .n_i        (n_sel),
-      .incr_ns_i  (incr_ns_i),
-      .incr_frac_i(incr_frac_i),
-      .lat_ns_i   (cfg_egress_lat_ns_i),
-      .valid_o    (mul_valid),
-      .prod_o     (mul_prod)
+  vg_tsu_txoff #(
+      .N_LANE0(N_LANE0_I),
+      .N_LANE4(N_LANE4_I)
+  ) u_txoff (
+      .clk_i              (clk_core_i),
+      .rst_ni             (rst_core_ni),
+      .incr_ns_i          (incr_ns_i),
+      .incr_frac_i        (incr_frac_i),
+      .cfg_egress_lat_ns_i(cfg_egress_lat_ns_i),
+      .tx_delay_i         (tx_delay_i),
+      .tx_delay_valid_i   (tx_delay_valid_i),
+      .off_l0_o           (off_l0),
+      .off_l4_o           (off_l4)
   );
-
-  always @(posedge clk_core_i or negedge rst_core_ni) begin
-    if (!rst_core_ni) begin
-      lane_sel_q <= 1'b0;
-      lane_s1_q  <= 1'b0;
-      lane_s2_q  <= 1'b0;
-      off_l0_q   <= {OFF_W{1'b0}};
-      off_l4_q   <= {OFF_W{1'b0}};
-    end else begin
-      lane_sel_q <= ~lane_sel_q;
-      lane_s1_q  <= lane_sel_q;
-      lane_s2_q  <= lane_s1_q;
-      if (mul_valid && !lane_s2_q) begin
-        off_l0_q <= mul_prod;
-      end
-      if (mul_valid && lane_s2_q) begin
-        off_l4_q <= mul_prod;
-      end
-    end
-  end
 
   // ---- event time plus offset ----
   wire                 req;
@@ -180,7 +142,7 @@ module vg_tsu_txts #(
   assign ev_valid = evt_sfd_i | evt_ts_err_i;
   assign ev_tag = evt_ts_err_i ? {2'b00, ts_err_cls_i, ts_err_tsid_i} :
       {~tx_delay_valid_i, ~cfg_en_i, sfd_cls_i, sfd_tsid_i};
-  assign off_sel = sfd_lane_i[2] ? off_l4_q : off_l0_q;
+  assign off_sel = sfd_lane_i[2] ? off_l4 : off_l0;
 
   vg_tsu_tadd #(
       .TAG_W(TAG_W + 5)
