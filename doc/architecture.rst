@@ -768,6 +768,10 @@ New ports of ``vg_txsel_top`` (scheduled traffic: IEEE 802.1Q,
   ``mac_kind_o``; VERIFY and RESPOND mPackets are not counted).
 * ``hold_o``: Set-And-Hold-MAC in force, for the merge's ``hold_req_i``, ORed at the top
   level with ``MM_CTRL.HOLD``.
+* Power control (gating with a running schedule, see "Power and control"):
+  ``sts_sched_idle_o``, ``sts_wake_sec_o[47:0]``, ``sts_wake_ns_o[29:0]`` (registers) to
+  ``vg_pwr_schwake``; ``ptp_step_i`` comes from ``vg_pwr_schwake`` (``sel_ptp_step_o``),
+  which holds a step for the selector while its clock is stopped.
 
 Register file ports for them (``vg_pwr_regs``, new parameter ``GCL_DEPTH``): the same names
 with ``_o``/``_i`` swapped (``cfg_tas_en_o``, ``cfg_tas_line_25g_o`` ... ``cfg_cbs_class_o``, ``sts_tas_*_i``,
@@ -1379,12 +1383,13 @@ this section was corrected where the first text could not hold, as noted.
 
 * ``sts_idle_o`` from every gated unit (level, registered): no frame in flight in the unit
   or in its input FIFO, nothing queued, no timer, credit or event pending; it falls at the
-  earliest sign of work. Correction: the selector is idle only while no class is queued,
-  ``TAS_CTRL.ENABLE`` is clear, no schedule is operational or pending and every shaper
-  credit is zero (a stopped clock would freeze a schedule or a credit that the PTP time or
-  the idle slope must move; the selector is not recomputed on wake). The statistics unit
-  is idle with no record queued and no update pending; the rate adapter's idle-column
-  events, which come from a never-gated unit, wake it and reach it two cycles late.
+  earliest sign of work. Correction: the selector's ``sts_idle_o`` holds only while no
+  class is queued, ``TAS_CTRL.ENABLE`` is clear, no schedule is operational or pending and
+  every shaper credit is zero (a stopped clock would freeze a credit that the idle slope
+  must move); with a schedule running it is gated between gate control entries instead
+  (see "Gating with a running schedule" below). The statistics unit is idle with no record
+  queued and no update pending; the rate adapter's idle-column events, which come from a
+  never-gated unit, wake it and reach it two cycles late.
 * ``vg_pwr_ctl`` (core domain, never gated): per unit k an idle counter of cycles in which
   unit k and every unit it depends on are idle and no wake source of unit k is active;
   the gate closes when it reaches ``PWR_IDLE_CYCLES`` (reset 16, 1..56; a unit idle from
@@ -1404,10 +1409,14 @@ this section was corrected where the first text could not hold, as noted.
   or released (unit 0); a register access from its request to its response: a write
   wakes every unit (a configuration change or a command pulse must reach the unit), a read
   only the statistics unit and only in the ``STAT_*`` window (its data comes from the
-  unit's RAM); every other read is answered by the register file and the never-gated
-  units, so ``PWR_STATUS.GATED`` reads the gates as they are. The decoder gives the units
-  an access wakes as ``reg_wake_units_i[6:0]`` with ``reg_req_i``. Status
-  ``PWR_STATUS.GATED``.
+  unit's RAM), and, correction, the selector for a read of the ``TAS_GCL`` window (the
+  list is in the selector's RAM); every other read is answered by the register file, the
+  never-gated units and the held status outputs of the gated units, so
+  ``PWR_STATUS.GATED`` reads the gates as they are. The decoder gives the units an access
+  wakes as ``reg_wake_units_i[6:0]`` with ``reg_req_i`` (new ports of ``vg_pwr_regs``:
+  ``reg_wake_req_o``, the access entering the decode, and ``reg_wake_units_o``; the gates
+  open one cycle after the request stage, two before a write reaches the ``cfg_*`` ports).
+  Status ``PWR_STATUS.GATED``.
 * Gating with a running schedule: the selector reports ``sts_sched_idle_o`` (every
   condition of ``sts_idle_o`` holds except that a schedule is operational: no class
   queued, no change pending, every credit zero) and ``sts_wake_sec_o[47:0]``,
@@ -1418,7 +1427,17 @@ this section was corrected where the first text could not hold, as noted.
   the wake time reached, a PTP time step (``ptp_step_o``) or any other wake source opens
   the selector's gate (and so those of the units that depend on it) in time for the
   entry. The MAC merge and the framer gate as they go idle behind it. A quiesce request
-  with a schedule running is so accepted instead of denied at ``PWR_QSC_LIMIT``.
+  with a schedule running is so accepted instead of denied at ``PWR_QSC_LIMIT``. Built as
+  ``vg_pwr_schwake`` (never gated; input ``sched_sleep_i`` of ``vg_pwr_ctl``, the
+  selector counted as idle while it is high) with ``vg_txsel_wake`` in the selector; the
+  selector also needs the line model of its guard band empty and no MAC control frame
+  waiting (``fc_pending_i``) to count as idle, since it must see every line beat. The time
+  step reaches the selector through ``vg_pwr_schwake`` (``sel_ptp_step_o``): passed on
+  while the selector is clocked, held for it while it is gated until its clock runs.
+  Preparation time 8 core cycles (21 ns with ``TAS_CTRL.LINE_25G``, 52 ns without), for
+  3 needed (the compare in two stages and the enable register; the selector's first edge
+  must fall in the cycle whose PTP time reaches the entry start): the margin assumes a PTP
+  increment of about one core period.
 * The rate adapter's idle-column events for the statistics unit pass a two-cycle delay
   in the power unit (``vg_pwr_ctl``: ``evt_ra_idle_ins_i[1:0]``,
   ``evt_ra_idle_del_i[1:0]`` in, the same events two cycles later on

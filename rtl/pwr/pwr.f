@@ -10,6 +10,7 @@ rtl/pwr/vg_pwr_ptp.v
 rtl/pwr/vg_pwr_tas.v
 rtl/pwr/vg_pwr_pm.v
 rtl/pwr/vg_pwr_ctl.v
+rtl/pwr/vg_pwr_schwake.v
 rtl/pwr/vg_pwr_qsc.v
 rtl/pwr/vg_pwr_rxact.v
 rtl/pwr/vg_pwr_fc.v

@@ -3,20 +3,21 @@
 `default_nettype none
 // vg_pwr_ctl: clock-gate enables of the gated units (architecture, "Power and control").
 // Function: per unit k an idle counter of consecutive cycles in which unit k and every unit
-// it depends on (DEP_k: the units that feed it, so that a consumer is clocked before its
-// producer delivers) report idle and none of its wake sources is active. The gate closes
-// when the counter reaches PWR_IDLE_CYCLES (0 acts as 1, above 56 as 56) while gating is
-// on (cfg_gate_en_i or the quiesce sequencer's qsc_gate_i) and PWR_FORCE_ON[k] is clear; it
-// opens in the cycle after a wake source or the idle of a unit of DEP_k falls. Wake sources
-// (levels): host TX busy (TX units and statistics), RX activity (RX units and statistics),
-// link fault signalling (framer), the quiesce stop not yet reported or released (queue
-// manager), a register access from its request to its response (every unit).
+// it depends on (DEP_k: the units that feed it) report idle and none of its wake sources is
+// active; the selector also counts as idle while sched_sleep_i (vg_pwr_schwake: between two
+// gate control entries). The gate closes when the counter reaches PWR_IDLE_CYCLES (0 acts
+// as 1, above 56 as 56) while gating is on (cfg_gate_en_i or qsc_gate_i) and PWR_FORCE_ON[k]
+// is clear; it opens in the cycle after a wake source or the idle of a unit of DEP_k falls.
+// Wake sources (levels): host TX busy (TX units, statistics), RX activity (RX units,
+// statistics), link fault signalling (framer), the quiesce stop not yet reported or
+// released (queue manager), a register access from its request to its response (the units
+// of reg_wake_units_i), a rate adapter idle-column event until its copy two cycles later
+// (evt_ra_idle_*_o) has reached the statistics unit.
 // Latency: idle or wake in cycle t -> cg_en_o in cycle t+1 -> first gated edge at t+2; a
 // unit idle from cycle t is gated from the edge after t + PWR_IDLE_CYCLES + 1.
-// Handshake: none. reg_req_i is the register file's one-cycle request, reg_rsp_done_i the
-// cycle its response is taken. Clock: clk_core_i, never gated. Reset: rst_core_ni,
-// active-low asynchronous; every gate open.
-// Parameters: NUM_UNITS 7.
+// Handshake: none. reg_req_i (one cycle, with reg_wake_units_i) starts an access,
+// reg_rsp_done_i the cycle its response is taken. Clock: clk_core_i, never gated.
+// Reset: rst_core_ni, active-low asynchronous; every gate open. Parameters: NUM_UNITS 7.
 module vg_pwr_ctl #(
     parameter integer NUM_UNITS = 7
 ) (
@@ -36,9 +37,18 @@ module vg_pwr_ctl #(
     input  wire                 wake_rx_i,
     input  wire                 wake_fault_i,
     input  wire                 wake_qsc_i,
-    // register access in flight
+    // register access in flight, and the units it needs clocked
     input  wire                 reg_req_i,
+    input  wire [NUM_UNITS-1:0] reg_wake_units_i,
     input  wire                 reg_rsp_done_i,
+    // the selector between two gate control entries (vg_pwr_schwake)
+    input  wire                 sched_sleep_i,
+    // rate adapter idle-column events (never-gated source) and their copies two cycles
+    // later toward the statistics unit
+    input  wire [          1:0] evt_ra_idle_ins_i,
+    input  wire [          1:0] evt_ra_idle_del_i,
+    output wire [          1:0] evt_ra_idle_ins_o,
+    output wire [          1:0] evt_ra_idle_del_o,
     // clock-gate enables (registers) and status
     output wire [NUM_UNITS-1:0] cg_en_o,
     output wire [NUM_UNITS-1:0] sts_gated_o
@@ -85,25 +95,48 @@ module vg_pwr_ctl #(
     end
   endgenerate
 
-  // ---- register access in flight: from the request to the response ----
-  reg reg_busy_q;
-  reg reg_busy_d;
+  // ---- register access in flight: its units, from the request to the response ----
+  reg [NUM_UNITS-1:0] reg_busy_q;
+  reg [NUM_UNITS-1:0] reg_busy_d;
 
   always @* begin : p_reg_busy
     reg_busy_d = reg_busy_q;
     if (reg_rsp_done_i) begin
-      reg_busy_d = 1'b0;
+      reg_busy_d = {NUM_UNITS{1'b0}};
     end
     if (reg_req_i) begin
-      reg_busy_d = 1'b1;
+      reg_busy_d = reg_wake_units_i;
     end
   end
 
   always @(posedge clk_core_i or negedge rst_core_ni) begin : p_reg_busy_q
     if (!rst_core_ni) begin
-      reg_busy_q <= 1'b0;
+      reg_busy_q <= {NUM_UNITS{1'b0}};
     end else begin
       reg_busy_q <= reg_busy_d;
+    end
+  end
+
+  // ---- rate adapter idle-column events: delayed two cycles, the statistics unit woken
+  // from the first (a wake in cycle t opens the gate for the edge that ends cycle t + 1) ----
+  reg [1:0] ra_ins_d1_q;
+  reg [1:0] ra_ins_d2_q;
+  reg [1:0] ra_del_d1_q;
+  reg [1:0] ra_del_d2_q;
+  wire       wake_ra = |{evt_ra_idle_ins_i, evt_ra_idle_del_i, ra_ins_d1_q, ra_del_d1_q,
+      ra_ins_d2_q, ra_del_d2_q};
+
+  always @(posedge clk_core_i or negedge rst_core_ni) begin : p_ra_evt_q
+    if (!rst_core_ni) begin
+      ra_ins_d1_q <= 2'd0;
+      ra_ins_d2_q <= 2'd0;
+      ra_del_d1_q <= 2'd0;
+      ra_del_d2_q <= 2'd0;
+    end else begin
+      ra_ins_d1_q <= evt_ra_idle_ins_i;
+      ra_ins_d2_q <= ra_ins_d1_q;
+      ra_del_d1_q <= evt_ra_idle_del_i;
+      ra_del_d2_q <= ra_del_d1_q;
     end
   end
 
@@ -120,13 +153,15 @@ module vg_pwr_ctl #(
   end
 
   // ---- wake of each unit ----
-  wire                 wake_reg = reg_req_i | reg_busy_q;
+  wire [NUM_UNITS-1:0] wake_reg = ({NUM_UNITS{reg_req_i}} & reg_wake_units_i) | reg_busy_q;
   wire                 gating_on = cfg_gate_en_i | qsc_gate_i;
   wire [NUM_UNITS-1:0] wake;
+  // the selector is idle between two gate control entries too
+  wire [NUM_UNITS-1:0] idle_eff = idle_i | ({NUM_UNITS{sched_sleep_i}} & M_TXSEL);
 
   assign wake = ({NUM_UNITS{wake_host_i}} & WAKE_HOST) | ({NUM_UNITS{wake_rx_i}} & WAKE_RX) |
       ({NUM_UNITS{wake_fault_i}} & WAKE_FAULT) | ({NUM_UNITS{wake_qsc_i}} & WAKE_QSC) |
-      {NUM_UNITS{wake_reg}};
+      ({NUM_UNITS{wake_ra}} & M_STAT) | wake_reg;
 
   // ---- per unit: hold, idle counter, gate enable ----
   reg [NUM_UNITS*CW-1:0] cnt_q;
@@ -138,7 +173,7 @@ module vg_pwr_ctl #(
   always @* begin : p_hold
     integer k;
     for (k = 0; k < NUM_UNITS; k = k + 1) begin
-      hold[k] = wake[k] | ((~idle_i & DEP[7*k+:7]) != {NUM_UNITS{1'b0}});
+      hold[k] = wake[k] | ((~idle_eff & DEP[7*k+:7]) != {NUM_UNITS{1'b0}});
     end
   end
 
@@ -171,8 +206,10 @@ module vg_pwr_ctl #(
     end
   end
 
-  assign cg_en_o     = en_q;
-  assign sts_gated_o = ~en_q;
+  assign cg_en_o           = en_q;
+  assign sts_gated_o       = ~en_q;
+  assign evt_ra_idle_ins_o = ra_ins_d2_q;
+  assign evt_ra_idle_del_o = ra_del_d2_q;
 
 endmodule
 `resetall

@@ -10,7 +10,9 @@
 // per-class arrays (eight 4-byte entries each) occupy aligned 32-byte blocks, decoded by
 // one case on the block address.
 // Latency: 1 cycle; rid_o, idx_o and err_o are loaded when dec_valid_i is high and hold
-// until the next access; valid_o is dec_valid_i delayed by one cycle.
+// until the next access; valid_o is dec_valid_i delayed by one cycle. wake_units_o (same
+// cycle): a write, every gated unit; a read of the statistics window, the statistics unit;
+// of the gate control list window, the selector; any other read, none.
 // Handshake: none; dec_valid_i is a one-cycle strobe per access.
 // Clock: clk_core_i. Reset: rst_core_ni, active-low asynchronous.
 // The shaper array (CBS, 16-byte entries of four words) and the gate control list window
@@ -35,7 +37,9 @@ module vg_pwr_dec #(
     output wire        valid_o,
     output wire [ 7:0] rid_o,
     output wire [ 3:0] idx_o,
-    output wire        err_o
+    output wire        err_o,
+    // the gated units the access needs clocked (combinational, with dec_valid_i)
+    output wire [ 6:0] wake_units_o
 );
 
   `include "vg_mac.vh"
@@ -395,6 +399,28 @@ module vg_pwr_dec #(
 
   assign err_dec = (rid_dec == PWR_RID_NONE) || (dec_write_i && ro_dec) ||
       (dec_write_i && locked_dec && lock_i);
+
+  // ---- units an access wakes: a write may change any unit's configuration or send it a
+  // command pulse; a read takes data from a unit's RAM only in the statistics window (its
+  // counters, clear-on-read) and the gate control list window (the selector's list RAM).
+  // Every other register reads the register file or a unit's held status outputs ----
+  reg [6:0] wake_dec;
+
+  always @* begin : p_wake
+    wake_dec = 7'd0;
+    case (rid_dec)
+      PWR_RID_STAT_CTRL, PWR_RID_STAT_CMD, PWR_RID_STAT_STATUS, PWR_RID_STAT_INDEX,
+      PWR_RID_STAT_DATA_LO, PWR_RID_STAT_DATA_HI:
+      wake_dec[PWR_U_STAT] = 1'b1;
+      PWR_RID_TAS_GCL_GATES, PWR_RID_TAS_GCL_TIME: wake_dec[PWR_U_TXSEL] = 1'b1;
+      default: wake_dec = 7'd0;
+    endcase
+    if (dec_write_i) begin
+      wake_dec = 7'h7F;
+    end
+  end
+
+  assign wake_units_o = wake_dec;
 
   // ---- registers ----
   always @(posedge clk_core_i or negedge rst_core_ni) begin : p_q

@@ -40,6 +40,9 @@ module vg_pwr_regs #(
     input  wire [              15:0] req_addr_i,
     input  wire [              31:0] req_wdata_i,
     input  wire [               3:0] req_strb_i,
+    // power control: the access in decode (s1) and the gated units it needs clocked
+    output wire                      reg_wake_req_o,
+    output wire [               6:0] reg_wake_units_o,
     // register response to vg_pwr_apb
     output wire                      rsp_valid_o,
     input  wire                      rsp_ready_i,
@@ -413,21 +416,24 @@ module vg_pwr_regs #(
       .NUM_SHAPERS(NUM_SHAPERS),
       .GCL_DEPTH  (GCL_DEPTH)
   ) u_dec (
-      .clk_core_i (clk_core_i),
-      .rst_core_ni(rst_core_ni),
-      .dec_valid_i(vld_s1_q),
-      .dec_write_i(wr_s1_q),
-      .dec_addr_i (addr_s1_q),
-      .lock_i     (ctrl_lock[VG_REG_CTRL_LOCK_LOCK_LSB]),
-      .valid_o    (vld_s2),
-      .rid_o      (rid_s2),
-      .idx_o      (idx_s2),
-      .err_o      (err_s2)
+      .clk_core_i  (clk_core_i),
+      .rst_core_ni (rst_core_ni),
+      .dec_valid_i (vld_s1_q),
+      .dec_write_i (wr_s1_q),
+      .dec_addr_i  (addr_s1_q),
+      .lock_i      (ctrl_lock[VG_REG_CTRL_LOCK_LOCK_LSB]),
+      .valid_o     (vld_s2),
+      .rid_o       (rid_s2),
+      .idx_o       (idx_s2),
+      .err_o       (err_s2),
+      .wake_units_o(reg_wake_units_o)
   );
 
+  assign reg_wake_req_o = vld_s1_q;
+
   // s1 fields hold through s2: the next request comes after the response
-  assign wen_s2   = vld_s2 & wr_s1_q & ~err_s2;
-  assign ren_s2   = vld_s2 & ~wr_s1_q & ~err_s2;
+  assign wen_s2 = vld_s2 & wr_s1_q & ~err_s2;
+  assign ren_s2 = vld_s2 & ~wr_s1_q & ~err_s2;
   assign bmask_s2 = {{8{strb_s1_q[3]}}, {8{strb_s1_q[2]}}, {8{strb_s1_q[1]}}, {8{strb_s1_q[0]}}};
   assign wbits_s2 = wdata_s1_q[IRQ_W-1:0] & bmask_s2[IRQ_W-1:0];
 

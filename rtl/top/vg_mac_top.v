@@ -545,12 +545,10 @@ module vg_mac_top #(
   wire [     31:0] stat_pcs_hi_ber;
   wire             sts_stat_idle;
   wire             clk_stat;  // gated core clock of the statistics unit
-  wire             ra_idle_wake;  // a rate adapter idle-column event on its way
-  // the rate adapter's idle-column events, delayed two cycles for the gated statistics unit
-  reg  [      1:0] ra_idle_ins_d1_q;
-  reg  [      1:0] ra_idle_ins_d2_q;
-  reg  [      1:0] ra_idle_del_d1_q;
-  reg  [      1:0] ra_idle_del_d2_q;
+  // the rate adapter's idle-column events, delayed two cycles by the clock-gate controller
+  // for the gated statistics unit
+  wire [      1:0] ra_idle_ins_d2;
+  wire [      1:0] ra_idle_del_d2;
   wire             stat_evt_snap;
   wire             stat_len_chk_drop;
   wire             stat_tx_valid;
@@ -706,6 +704,18 @@ module vg_mac_top #(
   wire [   NUM_SHAPERS-1:0] cfg_cbs_en;
   wire [ NUM_SHAPERS*3-1:0] cfg_cbs_class;
 
+  // Gating with a running schedule: the selector's idle between two gate control entries
+  // and its wake time to the schedule wake (u_pwr_schwake), which passes the PTP time step
+  // on to the selector (held for it while its clock is stopped)
+  wire                      txsel_sched_idle;
+  wire [              47:0] txsel_wake_sec;
+  wire [              29:0] txsel_wake_ns;
+  wire                      sched_ptp_step;
+  wire                      sched_sleep;
+  // Register accesses wake only the gated units they need (u_regs decode)
+  wire                      reg_wake_req;
+  wire [ PWR_NUM_UNITS-1:0] reg_wake_units;
+
   // PTP time for the selector: the time-stamp unit's wires are declared further down
   wire [              47:0] txsel_ptp_sec;
   wire [              29:0] txsel_ptp_ns;
@@ -816,7 +826,10 @@ module vg_mac_top #(
       .deq_p_valid_o       (deq_p_valid),
       .deq_p_ready_i       (deq_p_ready),
       .deq_p_class_o       (deq_p_class),
-      .sts_idle_o          (pwr_idle[PWR_U_TXSEL])
+      .sts_idle_o          (pwr_idle[PWR_U_TXSEL]),
+      .sts_sched_idle_o    (txsel_sched_idle),
+      .sts_wake_sec_o      (txsel_wake_sec),
+      .sts_wake_ns_o       (txsel_wake_ns)
   );
 
   // MAC merge: register file wires of the merge (declared here, before their first use),
@@ -1293,6 +1306,8 @@ module vg_mac_top #(
       .req_addr_i             (reg_req_addr),
       .req_wdata_i            (reg_req_wdata),
       .req_strb_i             (reg_req_strb),
+      .reg_wake_req_o         (reg_wake_req),
+      .reg_wake_units_o       (reg_wake_units),
       .rsp_valid_o            (reg_rsp_valid),
       .rsp_ready_i            (reg_rsp_ready),
       .rsp_rdata_o            (reg_rsp_rdata),
@@ -1526,8 +1541,8 @@ module vg_mac_top #(
       .evt_mm_frag_rx_i  (evt_mm_frag_rx),
       .evt_mm_frag_tx_i  (evt_mm_frag_tx),
       .evt_mm_hold_i     (evt_mm_hold),
-      .evt_idle_ins_i    (ra_idle_ins_d2_q),
-      .evt_idle_del_i    (ra_idle_del_d2_q),
+      .evt_idle_ins_i    (ra_idle_ins_d2),
+      .evt_idle_del_i    (ra_idle_del_d2),
       .pcs_err_blocks_i  (stat_pcs_err_blocks),
       .pcs_bad_sh_i      (stat_pcs_bad_sh),
       .pcs_lock_loss_i   (stat_pcs_lock_loss),
@@ -1545,7 +1560,7 @@ module vg_mac_top #(
   // The transmission selector takes the time and the step.
   assign txsel_ptp_sec  = ptp_sec;
   assign txsel_ptp_ns   = ptp_ns;
-  assign txsel_ptp_step = ptp_step;
+  assign txsel_ptp_step = sched_ptp_step;
 
   // Error completions: the framer's link-fault drops and the queue manager's discards of
   // requesting frames, queued in event order into the adder slots without a start event.
@@ -1677,8 +1692,8 @@ module vg_mac_top #(
 
   // Statistics unit (gate 6): its idle, and its clock gate. The rate adapter, never gated,
   // reports idle columns inserted or deleted at any time: each event wakes the statistics
-  // unit and reaches it two cycles late (ra_idle_*_d2_q), after its clock has resumed (a
-  // wake in cycle t opens the gate for the edge that ends cycle t + 1).
+  // unit and reaches it two cycles late (u_pwr_ctl: ra_idle_*_d2), after its clock has
+  // resumed.
   assign pwr_idle[PWR_U_STAT] = sts_stat_idle;
 
   vg_clk_gate u_cg_stat (
@@ -1688,22 +1703,23 @@ module vg_mac_top #(
       .clk_o    (clk_stat)
   );
 
-  always @(posedge clk_core_i or negedge rst_core_n) begin : p_ra_idle_evt_q
-    if (!rst_core_n) begin
-      ra_idle_ins_d1_q <= 2'd0;
-      ra_idle_ins_d2_q <= 2'd0;
-      ra_idle_del_d1_q <= 2'd0;
-      ra_idle_del_d2_q <= 2'd0;
-    end else begin
-      ra_idle_ins_d1_q <= evt_ra_idle_ins;
-      ra_idle_ins_d2_q <= ra_idle_ins_d1_q;
-      ra_idle_del_d1_q <= evt_ra_idle_del;
-      ra_idle_del_d2_q <= ra_idle_del_d1_q;
-    end
-  end
-
-  assign ra_idle_wake = (|evt_ra_idle_ins) | (|evt_ra_idle_del) | (|ra_idle_ins_d1_q) |
-      (|ra_idle_del_d1_q) | (|ra_idle_ins_d2_q) | (|ra_idle_del_d2_q);
+  // Schedule wake of the selector (never gated): the selector counts as idle between two
+  // gate control entries until its wake time; a PTP time step wakes it.
+  vg_pwr_schwake #(
+      .STEP_HOLD(8)
+  ) u_pwr_schwake (
+      .clk_core_i      (clk_core_i),
+      .rst_core_ni     (rst_core_n),
+      .ptp_sec_i       (ptp_sec),
+      .ptp_ns_i        (ptp_ns),
+      .ptp_step_i      (ptp_step),
+      .sel_sched_idle_i(txsel_sched_idle),
+      .sel_wake_sec_i  (txsel_wake_sec),
+      .sel_wake_ns_i   (txsel_wake_ns),
+      .sel_cg_en_i     (pwr_cg_en[PWR_U_TXSEL]),
+      .sel_ptp_step_o  (sched_ptp_step),
+      .sched_sleep_o   (sched_sleep)
+  );
 
   // The queue manager stays clocked while its quiesce report differs from the request, so
   // that it can report the stop and, after the request, its release.
@@ -1718,11 +1734,17 @@ module vg_mac_top #(
       .qsc_gate_i       (qsc_gate),
       .idle_i           (pwr_idle),
       .wake_host_i      (host_busy_core),
-      .wake_rx_i        (rx_activity | ra_idle_wake),
+      .wake_rx_i        (rx_activity),
       .wake_fault_i     (pwr_wake_fault),
       .wake_qsc_i       (qsc_stop ^ sts_qsc_stopped),
-      .reg_req_i        (reg_req_valid),
+      .reg_req_i        (reg_wake_req),
+      .reg_wake_units_i (reg_wake_units),
       .reg_rsp_done_i   (reg_rsp_done),
+      .sched_sleep_i    (sched_sleep),
+      .evt_ra_idle_ins_i(evt_ra_idle_ins),
+      .evt_ra_idle_del_i(evt_ra_idle_del),
+      .evt_ra_idle_ins_o(ra_idle_ins_d2),
+      .evt_ra_idle_del_o(ra_idle_del_d2),
       .cg_en_o          (pwr_cg_en),
       .sts_gated_o      (sts_pwr_gated)
   );

@@ -5,4 +5,5 @@ rtl/txsel/vg_txsel_sched.v
 rtl/txsel/vg_txsel_guard.v
 rtl/txsel/vg_txsel_slope.v
 rtl/txsel/vg_txsel_cbs.v
+rtl/txsel/vg_txsel_wake.v
 rtl/txsel/vg_txsel_top.v

@@ -15,9 +15,9 @@
 // Time to octets: x 3.125 (25G) or x 1.25 (10G), shift-and-add. No fit for 5 cycles after a
 // schedule action (act_i), while the schedule's view settles. While fc_pending_i a MAC
 // control frame (FC_OCT: 64 octets, preamble and gap) is counted ahead of every frame.
-// busy_o[c]: a frame of class c is in the line model; oct_o: line octets of each head.
-// Overrun (cnt_overrun_o, evt_overrun_o): a gate closes while the line (the framer's input,
-// line_*_i) carries a frame of its class, between its sof and eof beats.
+// busy_o[c]: a frame of class c in the line model; oct_o: line octets of each head; quiet_o:
+// no backlog, no frame end, no frame on the line. Overrun (cnt_overrun_o, evt_overrun_o): a
+// gate closes while the line (the framer's input, line_*_i) carries a frame of its class.
 // Latency: schedule view and lengths -> fit_o 4 cycles; a pop -> backlog 1 cycle.
 // Clock: clk_core_i. Reset: rst_core_ni, active-low asynchronous.
 // Parameters: NUM_CLASSES 2..8. cfg_line_25g_i: line rate 25G (else 10G), quasi-static.
@@ -60,7 +60,9 @@ module vg_txsel_guard #(
     output wire [   NUM_CLASSES-1:0] busy_o,
     output wire [NUM_CLASSES*16-1:0] oct_o,
     output wire [              31:0] cnt_overrun_o,
-    output wire                      evt_overrun_o
+    output wire                      evt_overrun_o,
+    // power control: no frame in the line model or on the line
+    output wire                      quiet_o
 );
 
   `include "vg_txsel.vh"
@@ -324,11 +326,12 @@ module vg_txsel_guard #(
     end
   end
 
-  assign fit_o         = fit_q;
-  assign busy_o        = busy_w;
-  assign oct_o         = foct_q;
+  assign fit_o = fit_q;
+  assign busy_o = busy_w;
+  assign oct_o = foct_q;
   assign cnt_overrun_o = ovr_cnt_q;
   assign evt_overrun_o = ovr_evt_q;
+  assign quiet_o = (backlog_q == {BW{1'b0}}) & (on_line_q == {NC{1'b0}}) & (busy_w == {NC{1'b0}});
 
 endmodule
 `resetall

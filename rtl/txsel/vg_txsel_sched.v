@@ -18,6 +18,7 @@
 // Latency: an entry starts 3 cycles after its start time is reached; actions are at least
 // 2 cycles apart, 4 after a base change (shorter entries run late, later ones keep their
 // times). Guard band view (off_o, cur_end_o, close_o, f0_o, lim_*): see vg_txsel_guard.
+// Power control view: base_*_o and quiet_o (vg_txsel_wake).
 // Clock: clk_core_i. Reset: rst_core_ni, active-low asynchronous: no schedule, gates open.
 module vg_txsel_sched #(
     parameter integer NUM_CLASSES = 8,
@@ -77,7 +78,13 @@ module vg_txsel_sched #(
     output wire [NUM_CLASSES*13-1:0] close_o,
     output wire [NUM_CLASSES*12-1:0] f0_o,
     output wire [               1:0] lim_o,
-    output wire [              31:0] lim_off_o
+    output wire [              31:0] lim_off_o,
+    // power control: the cycle base, and a running schedule settled between two actions
+    // (no change pending, no hold, no fetch or action in flight); cur_end_o is then the
+    // offset of the next action from the base
+    output wire [              47:0] base_sec_o,
+    output wire [              29:0] base_ns_o,
+    output wire                      quiet_o
 );
 
   `include "vg_txsel.vh"
@@ -511,32 +518,37 @@ module vg_txsel_sched #(
   // gate states are kept for eight classes; the classes above NUM_CLASSES are not used
   wire unused_gates = ^gates_q;
 
-  assign copy_start_o     = copy_start_q;
-  assign copy_len_o       = p_len_q;
-  assign copy_bank_o      = ~bank_q;
-  assign copy_cycle_o     = p_cycle_q;
-  assign oper_bank_o      = bank_q;
-  assign fetch_req_o      = fetch_q;
-  assign fetch_idx_o      = fetch_idx_q;
-  assign oper_en_o        = oper_q;
-  assign gates_o          = gates_q[NC-1:0];
-  assign hold_o           = hold_q;
-  assign pending_o        = pend_q;
-  assign oper_len_o       = o_len_q;
-  assign oper_cycle_o     = o_cycle_q;
-  assign chg_sec_o        = chg_sec;
-  assign chg_ns_o         = chg_ns;
+  assign copy_start_o = copy_start_q;
+  assign copy_len_o = p_len_q;
+  assign copy_bank_o = ~bank_q;
+  assign copy_cycle_o = p_cycle_q;
+  assign oper_bank_o = bank_q;
+  assign fetch_req_o = fetch_q;
+  assign fetch_idx_o = fetch_idx_q;
+  assign oper_en_o = oper_q;
+  assign gates_o = gates_q[NC-1:0];
+  assign hold_o = hold_q;
+  assign pending_o = pend_q;
+  assign oper_len_o = o_len_q;
+  assign oper_cycle_o = o_cycle_q;
+  assign chg_sec_o = chg_sec;
+  assign chg_ns_o = chg_ns;
   assign cnt_change_err_o = err_cnt_q;
-  assign evt_switch_o     = switch_q;
-  assign guard_on_o       = oper_q | ready;
-  assign act_o            = act_q;
-  assign off_o            = off_q;
-  assign cur_end_o        = cur_end_q;
-  assign cls_on_o         = oper_q & ~ext_hold_q;
-  assign close_o          = close_q;
-  assign f0_o             = o_f0_q;
-  assign lim_o            = lim_w;
-  assign lim_off_o        = lim_off_w;
+  assign evt_switch_o = switch_q;
+  assign guard_on_o = oper_q | ready;
+  assign act_o = act_q;
+  assign off_o = off_q;
+  assign cur_end_o = cur_end_q;
+  assign cls_on_o = oper_q & ~ext_hold_q;
+  assign close_o = close_q;
+  assign f0_o = o_f0_q;
+  assign lim_o = lim_w;
+  assign lim_off_o = lim_off_w;
+  assign base_sec_o = base_sec_q;
+  assign base_ns_o = base_ns_q;
+  // the next entry is fetched (or the current one is the last) and every compare is fresh
+  assign quiet_o          = en_q & oper_q & ~pend_q & ~ext_hold_q & ~step_q & ~fetch_q &
+      (last_q | nxt_vld_q) & (blk_q == 3'd0) & ~act_q;
 
 endmodule
 `resetall

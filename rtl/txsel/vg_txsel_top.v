@@ -18,8 +18,8 @@
 // deq_*_valid_o = pick AND gate AND deq_*_ready_i. cfg_tx_en_i low stops new requests 3
 // cycles later. Register window: see vg_txsel_gcl. Clock domains: clk_core_i only.
 // Reset: asynchronous, active low; no request, no schedule (gates open), credits zero.
+// Power control: sts_idle_o, and sts_sched_idle_o with the wake time (vg_txsel_wake).
 // Parameters: NUM_CLASSES 2..8; GCL_DEPTH 8..256 (power of two); NUM_SHAPERS 1..4.
-// cfg_line_25g_i: line rate 25G (else 10G), for the guard band and the shaper steps.
 module vg_txsel_top #(
     parameter integer NUM_CLASSES = 8,
     parameter integer GCL_DEPTH   = 256,
@@ -97,7 +97,12 @@ module vg_txsel_top #(
     output wire [               2:0] deq_p_class_o,
     // idle: no class queued or picked, no schedule enabled, pending or running, every
     // credit zero, no event pending (power control)
-    output wire                      sts_idle_o
+    output wire                      sts_idle_o,
+    // idle but for a running schedule, and the PTP time by which the selector must be
+    // clocked again (power control: gating with a running schedule)
+    output wire                      sts_sched_idle_o,
+    output wire [              47:0] sts_wake_sec_o,
+    output wire [              29:0] sts_wake_ns_o
 );
 
   `include "vg_mac.vh"
@@ -186,6 +191,10 @@ module vg_txsel_top #(
   wire             e_fire;
   wire             p_fire;
   wire             cbs_idle;
+  wire [     47:0] sched_base_sec;
+  wire [     29:0] sched_base_ns;
+  wire             sched_quiet;
+  wire             guard_quiet;
 
   vg_txsel_gcl #(
       .NUM_CLASSES(NUM_CLASSES),
@@ -275,7 +284,10 @@ module vg_txsel_top #(
       .close_o         (cur_close),
       .f0_o            (f0_oper),
       .lim_o           (lim),
-      .lim_off_o       (lim_off)
+      .lim_off_o       (lim_off),
+      .base_sec_o      (sched_base_sec),
+      .base_ns_o       (sched_base_ns),
+      .quiet_o         (sched_quiet)
   );
 
   // beats of frames on the line (verify and respond mPackets carry no class)
@@ -314,7 +326,8 @@ module vg_txsel_top #(
       .busy_o         (line_busy),
       .oct_o          (head_oct),
       .cnt_overrun_o  (cnt_tas_overrun_o),
-      .evt_overrun_o  (evt_tas_overrun_o)
+      .evt_overrun_o  (evt_tas_overrun_o),
+      .quiet_o        (guard_quiet)
   );
 
   vg_txsel_cbs #(
@@ -485,18 +498,36 @@ module vg_txsel_top #(
   // ---- power control: registered idle. A running or pending schedule keeps the unit
   // clocked, so that its gate states follow the PTP time without a catch-up on wake ----
   reg idle_q;
+  // nothing queued, picked or popped, every credit zero, no event
+  wire no_work = ~|q_nonempty_i & ~|ne_s1_q & ~|ne_s2_q & ~e_pick_vld_q & ~p_pick_vld_q &
+      ~|pop_s1_q & ~|pop_s2_q & cbs_idle & ~evt_gcl_switch_o & ~evt_tas_overrun_o;
 
   always @(posedge clk_core_i or negedge rst_core_ni) begin : p_idle_q
     if (!rst_core_ni) begin
       idle_q <= 1'b0;
     end else begin
-      idle_q <= ~|q_nonempty_i & ~|ne_s1_q & ~|ne_s2_q & ~e_pick_vld_q & ~p_pick_vld_q &
-          ~|pop_s1_q & ~|pop_s2_q & ~cfg_tas_en_i & ~oper_en & ~sts_tas_pending_o & cbs_idle &
-          ~evt_gcl_switch_o & ~evt_tas_overrun_o;
+      idle_q <= no_work & ~cfg_tas_en_i & ~oper_en & ~sts_tas_pending_o;
     end
   end
 
   assign sts_idle_o = idle_q;
+
+  // ---- gating with a running schedule: idle but for the schedule while it is settled
+  // between two actions, no frame in the line model and no MAC control frame waiting (the
+  // line beats of a frame must not reach a stopped selector); the wake time is the next
+  // action's less the preparation time ----
+  vg_txsel_wake u_wake (
+      .clk_core_i    (clk_core_i),
+      .rst_core_ni   (rst_core_ni),
+      .cfg_line_25g_i(cfg_line_25g_i),
+      .base_sec_i    (sched_base_sec),
+      .base_ns_i     (sched_base_ns),
+      .cur_end_i     (cur_end),
+      .idle_i        (no_work & cfg_tas_en_i & sched_quiet & guard_quiet & ~fc_pending_i),
+      .sched_idle_o  (sts_sched_idle_o),
+      .wake_sec_o    (sts_wake_sec_o),
+      .wake_ns_o     (sts_wake_ns_o)
+  );
 
 endmodule
 `resetall

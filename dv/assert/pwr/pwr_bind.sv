@@ -66,9 +66,14 @@ bind vg_pwr_ctl vg_pwr_ctl_chk #(
     .cfg_idle_cycles_i(cfg_idle_cycles_i),
     .cfg_force_on_i   (cfg_force_on_i),
     .qsc_gate_i       (qsc_gate_i),
-    .idle_i           (idle_i),
+    .idle_eff         (idle_eff),
     .hold             (hold),
     .reg_req_i        (reg_req_i),
+    .reg_wake_units_i (reg_wake_units_i),
+    .evt_ra_idle_ins_i(evt_ra_idle_ins_i),
+    .evt_ra_idle_del_i(evt_ra_idle_del_i),
+    .evt_ra_idle_ins_o(evt_ra_idle_ins_o),
+    .evt_ra_idle_del_o(evt_ra_idle_del_o),
     .cg_en_o          (cg_en_o)
 );
 
@@ -90,4 +95,18 @@ bind vg_pwr_qsc vg_pwr_qsc_chk #(
     .sts_qsc_stopped_i   (sts_qsc_stopped_i),
     .sts_gated_i         (sts_gated_i),
     .sts_deny_reason_o   (sts_deny_reason_o)
+);
+
+bind vg_pwr_schwake vg_pwr_schwake_chk u_vg_pwr_schwake_chk (
+    .clk_core_i      (clk_core_i),
+    .rst_core_ni     (rst_core_ni),
+    .ptp_sec_i       (ptp_sec_i),
+    .ptp_ns_i        (ptp_ns_i),
+    .ptp_step_i      (ptp_step_i),
+    .sel_sched_idle_i(sel_sched_idle_i),
+    .sel_wake_sec_i  (sel_wake_sec_i),
+    .sel_wake_ns_i   (sel_wake_ns_i),
+    .sel_cg_en_i     (sel_cg_en_i),
+    .sel_ptp_step_o  (sel_ptp_step_o),
+    .sched_sleep_o   (sched_sleep_o)
 );

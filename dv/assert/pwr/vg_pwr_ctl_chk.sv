@@ -4,7 +4,10 @@
 // it depends on are idle and none of its wake sources is active, after PWR_IDLE_CYCLES
 // (limited to 1..56) idle cycles; a closed gate opens in the next cycle when its unit's
 // idle, a dependency's idle or a wake source falls or rises; a register request opens
-// every gate in the next cycle; enables are known.
+// the gates of the units it names in the next cycle (a write: every unit); the selector
+// counts as idle between gate control entries (idle_eff); enables are known; a rate
+// adapter idle-column event reaches the statistics unit two cycles later, with its clock
+// running.
 module vg_pwr_ctl_chk #(
     parameter int NUM_UNITS = 7
 ) (
@@ -14,11 +17,18 @@ module vg_pwr_ctl_chk #(
     input logic [          5:0] cfg_idle_cycles_i,
     input logic [NUM_UNITS-1:0] cfg_force_on_i,
     input logic                 qsc_gate_i,
-    input logic [NUM_UNITS-1:0] idle_i,
+    input logic [NUM_UNITS-1:0] idle_eff,
     input logic [NUM_UNITS-1:0] hold,
     input logic                 reg_req_i,
+    input logic [NUM_UNITS-1:0] reg_wake_units_i,
+    input logic [          1:0] evt_ra_idle_ins_i,
+    input logic [          1:0] evt_ra_idle_del_i,
+    input logic [          1:0] evt_ra_idle_ins_o,
+    input logic [          1:0] evt_ra_idle_del_o,
     input logic [NUM_UNITS-1:0] cg_en_o
 );
+
+  localparam int U_STAT = 6;
 
   // consecutive cycles without a hold, per unit, counted here from the inputs
   logic [NUM_UNITS-1:0][7:0] quiet;
@@ -40,17 +50,32 @@ module vg_pwr_ctl_chk #(
   assert property (@(posedge clk_core_i) disable iff (!rst_core_ni) !$isunknown(cg_en_o))
   else $error("vg_pwr_ctl_chk: clock-gate enable unknown");
 
-  a_reg_opens_all :
+  a_reg_opens :
+  assert property (@(posedge clk_core_i) disable iff (!rst_core_ni) reg_req_i |=> (cg_en_o & $past(
+      reg_wake_units_i
+  )) == $past(
+      reg_wake_units_i
+  ))
+  else $error("vg_pwr_ctl_chk: a gate stayed closed during a register access that needs it");
+
+  a_ra_delay :
   assert property (@(posedge clk_core_i) disable iff (!rst_core_ni)
-      reg_req_i |=> cg_en_o == {NUM_UNITS{1'b1}})
-  else $error("vg_pwr_ctl_chk: a gate stayed closed during a register access");
+      {evt_ra_idle_ins_o, evt_ra_idle_del_o} == $past(
+      {evt_ra_idle_ins_i, evt_ra_idle_del_i}, 2
+  ))
+  else $error("vg_pwr_ctl_chk: idle-column event not delayed by two cycles");
+
+  a_ra_clocked :
+  assert property (@(posedge clk_core_i) disable iff (!rst_core_ni)
+      |{evt_ra_idle_ins_o, evt_ra_idle_del_o} |-> cg_en_o[U_STAT])
+  else $error("vg_pwr_ctl_chk: idle-column event reached a stopped statistics unit");
 
   for (genvar k = 0; k < NUM_UNITS; k++) begin : g_unit
     a_close_rule :
     assert property (@(posedge clk_core_i) disable iff (!rst_core_ni) $past(
         cg_en_o[k]
     ) && !cg_en_o[k] |-> $past(
-        (cfg_gate_en_i || qsc_gate_i) && !cfg_force_on_i[k] && idle_i[k] && !hold[k]
+        (cfg_gate_en_i || qsc_gate_i) && !cfg_force_on_i[k] && idle_eff[k] && !hold[k]
     ) && $past(
         quiet[k]
     ) >= $past(
@@ -65,7 +90,7 @@ module vg_pwr_ctl_chk #(
 
     a_never_gated_busy :
     assert property (@(posedge clk_core_i) disable iff (!rst_core_ni)
-        !cg_en_o[k] && !idle_i[k] |=> cg_en_o[k])
+        !cg_en_o[k] && !idle_eff[k] |=> cg_en_o[k])
     else $error("vg_pwr_ctl_chk: unit %0d gated while its idle is low", k);
 
     a_force_on :

@@ -24,3 +24,12 @@ bind vg_txsel_top vg_txsel_top_chk #(
     .sched_act_q      (u_sched.act_q),
     .guard_on         (guard_on)
 );
+
+bind vg_txsel_wake vg_txsel_wake_chk u_vg_txsel_wake_chk (
+    .clk_core_i  (clk_core_i),
+    .rst_core_ni (rst_core_ni),
+    .idle_i      (idle_i),
+    .sched_idle_o(sched_idle_o),
+    .wake_sec_o  (wake_sec_o),
+    .wake_ns_o   (wake_ns_o)
+);

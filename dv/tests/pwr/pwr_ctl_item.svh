@@ -1,6 +1,8 @@
 // pwr_ctl_item: one stretch of clock-gate controller stimulus: its length, the units that
 // are busy in it (each for a random part of it), the wake sources, and a register access
-// that may change the configuration (PWR_IDLE_CYCLES, PWR_FORCE_ON, PWR_CTRL.GATE_EN).
+// that may change the configuration (PWR_IDLE_CYCLES, PWR_FORCE_ON, PWR_CTRL.GATE_EN) with
+// the units it wakes (every unit for a write, one or none for a read), the schedule wake
+// letting the selector sleep from a point on, and rate adapter idle-column events.
 class pwr_ctl_item;
   rand int unsigned len;
   rand bit    [6:0] busy;
@@ -15,6 +17,10 @@ class pwr_ctl_item;
   rand bit    [5:0] idle_cycles;
   rand bit    [6:0] force_on;
   rand bit          gate_en;
+  rand bit    [6:0] reg_units;
+  rand bit          sched_sleep;
+  rand int unsigned sleep_at;
+  rand bit          ra_evt;
 
   constraint c_len {
     len inside {[1 : 120]};
@@ -29,6 +35,12 @@ class pwr_ctl_item;
     wake_qsc dist {0 :/ 19, 1 :/ 1};
     reg_acc dist {0 :/ 4, 1 :/ 1};
   }
+  constraint c_units {
+    reg_units dist {7'h7F :/ 6, 7'h40 :/ 2, 7'h02 :/ 1, 7'h00 :/ 2};
+    sched_sleep dist {0 :/ 2, 1 :/ 1};
+    sleep_at inside {[0 : 60]};
+    ra_evt dist {0 :/ 3, 1 :/ 1};
+  }
   // a configuration change always comes with a register access (it is one): post_randomize
   constraint c_cfg {
     cfg_change dist {0 :/ 4, 1 :/ 1};
@@ -38,6 +50,9 @@ class pwr_ctl_item;
   }
 
   function void post_randomize();
-    if (cfg_change) reg_acc = 1'b1;
+    if (cfg_change) begin
+      reg_acc   = 1'b1;
+      reg_units = 7'h7F;  // a write
+    end
   endfunction
 endclass

@@ -18,6 +18,12 @@ interface pwr_if;
   logic        ctl_wake_qsc;
   logic        ctl_reg_req;
   logic        ctl_reg_rsp_done;
+  logic [ 6:0] ctl_reg_units;
+  logic        ctl_sched_sleep;
+  logic [ 1:0] ctl_ra_ins;
+  logic [ 1:0] ctl_ra_del;
+  logic [ 1:0] ctl_ra_ins_d2;
+  logic [ 1:0] ctl_ra_del_d2;
   logic [ 6:0] ctl_cg_en;
   logic [ 6:0] ctl_gated;
   // ---- vg_pwr_qsc ----

@@ -5,6 +5,7 @@ class pwr_test_ctl extends pwr_test_base;
   pwr_ctl_model model;
   int unsigned  items;
   bit           running;
+  bit [2:0][3:0] ra_q;  // idle-column events of the last three sampled cycles
 
   function new(virtual pwr_if v, string n);
     super.new(v, n);
@@ -24,6 +25,9 @@ class pwr_test_ctl extends pwr_test_base;
                        vif.ctl_wake_rx, vif.ctl_wake_fault, vif.ctl_wake_qsc, vif.ctl_reg_req,
                        vif.ctl_reg_rsp_done, vif.ctl_gate_en, vif.ctl_idle_cycles));
       if (vif.ctl_gated !== ~vif.ctl_cg_en) fail("sts_gated_o is not the inverse of cg_en_o");
+      // the idle-column events two cycles later (ra_q[1]: the cycle before this edge's)
+      if (running && {vif.ctl_ra_ins_d2, vif.ctl_ra_del_d2} !== ra_q[1])
+        fail("idle-column events not delayed by two cycles");
       @(negedge vif.clk_core);
       #(0.1ns);
     end
@@ -35,7 +39,9 @@ class pwr_test_ctl extends pwr_test_base;
       model.edge_sample(vif.ctl_gate_en, vif.ctl_qsc_gate, vif.ctl_idle_cycles,
                         vif.ctl_force_on, vif.ctl_idle, vif.ctl_wake_host, vif.ctl_wake_rx,
                         vif.ctl_wake_fault, vif.ctl_wake_qsc, vif.ctl_reg_req,
-                        vif.ctl_reg_rsp_done);
+                        vif.ctl_reg_rsp_done, vif.ctl_reg_units, vif.ctl_sched_sleep,
+                        (vif.ctl_ra_ins | vif.ctl_ra_del) != 0);
+      ra_q = {ra_q[1:0], {vif.ctl_ra_ins, vif.ctl_ra_del}};
     end
   endtask
 
@@ -50,6 +56,10 @@ class pwr_test_ctl extends pwr_test_base;
       vif.ctl_wake_fault   = it.wake_fault && c < it.wake_len;
       vif.ctl_wake_qsc     = it.wake_qsc && c < it.wake_len;
       vif.ctl_reg_req      = it.reg_acc && c == acc_at;
+      vif.ctl_reg_units    = it.reg_units;
+      vif.ctl_sched_sleep  = it.sched_sleep && c >= it.sleep_at;
+      vif.ctl_ra_ins       = (it.ra_evt && c == it.sleep_at) ? 2'($urandom_range(1, 3)) : 2'd0;
+      vif.ctl_ra_del       = (it.ra_evt && c == acc_at) ? 2'($urandom_range(1, 3)) : 2'd0;
       vif.ctl_reg_rsp_done = it.reg_acc && c == acc_at + 3;
       // the register file drives a new value two cycles after the request
       if (it.cfg_change && c == acc_at + 2) begin
@@ -66,6 +76,9 @@ class pwr_test_ctl extends pwr_test_base;
     @(negedge vif.clk_core);
     vif.ctl_reg_req      = 1'b0;
     vif.ctl_reg_rsp_done = 1'b0;
+    vif.ctl_sched_sleep  = 1'b0;
+    vif.ctl_ra_ins       = 2'd0;
+    vif.ctl_ra_del       = 2'd0;
   endtask
 
   // one unit busy for a cycle, then idle: cycles from its first idle cycle to its gate enable

@@ -37,7 +37,13 @@ module tb_pwr;
       .wake_fault_i     (vif.ctl_wake_fault),
       .wake_qsc_i       (vif.ctl_wake_qsc),
       .reg_req_i        (vif.ctl_reg_req),
+      .reg_wake_units_i (vif.ctl_reg_units),
       .reg_rsp_done_i   (vif.ctl_reg_rsp_done),
+      .sched_sleep_i    (vif.ctl_sched_sleep),
+      .evt_ra_idle_ins_i(vif.ctl_ra_ins),
+      .evt_ra_idle_del_i(vif.ctl_ra_del),
+      .evt_ra_idle_ins_o(vif.ctl_ra_ins_d2),
+      .evt_ra_idle_del_o(vif.ctl_ra_del_d2),
       .cg_en_o          (vif.ctl_cg_en),
       .sts_gated_o      (vif.ctl_gated)
   );
