@@ -233,6 +233,11 @@ module vg_tb_top;
   // power and control
   assign probe.pwr_idle      = u_dut.pwr_idle;
   assign probe.pwr_cg_en     = u_dut.pwr_cg_en;
+  assign probe.tas_gates     = 8'(u_dut.sts_tas_gates);
+  assign probe.ptp_sec       = u_dut.ptp_sec;
+  assign probe.ptp_ns        = u_dut.ptp_ns;
+  assign probe.sched_sleep   = u_dut.sched_sleep;
+  assign probe.sched_step    = u_dut.sched_ptp_step;
 
 `ifdef VG_TRACE
   // Switching activity (make activity): the design's nets to a VCD file, written only in the

@@ -281,3 +281,14 @@ TOP_TESTS_FSP := \
   top_gw25_pwr_gate_wake:gateway:423:+far~+rate25g
 TEST_NAMES += $(foreach t,$(TOP_TESTS_FSP),$(word 1,$(subst :, ,$(t))))
 $(foreach t,$(TOP_TESTS_FSP),$(eval $(call top_test_rule,$(t))))
+
+# Gating with a running schedule: idle-to-gated per unit, gate-state change times with and
+# without gating, PWR_STATUS.GATED read while gated, traffic with the frame-window check, a
+# PTP time step and a quiesce request with the schedule running (name | configuration |
+# seed | plusargs; +long: more traffic rounds with back-pressure).
+TOP_TESTS_TAS_GATE := \
+  top_gw25_tas_gate:gateway:514:+rate25g \
+  top_sp10_tas_gate:sensor_port:505: \
+  top_gw25_tas_gate_long:gateway:506:+rate25g~+long
+TEST_NAMES += $(foreach t,$(TOP_TESTS_TAS_GATE),$(word 1,$(subst :, ,$(t))))
+$(foreach t,$(TOP_TESTS_TAS_GATE),$(eval $(call top_test_rule,$(t))))

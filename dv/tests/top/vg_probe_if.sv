@@ -27,4 +27,11 @@ interface vg_probe_if (
   // architecture's "Power and control": 0 queue manager .. 6 statistics)
   logic [ 6:0] pwr_idle;
   logic [ 6:0] pwr_cg_en;
+  // gating with a running schedule: the selector's gate states and the PTP time it sees,
+  // the schedule wake's sleep of the selector and the time step toward the selector
+  logic [ 7:0] tas_gates;
+  logic [47:0] ptp_sec;
+  logic [29:0] ptp_ns;
+  logic        sched_sleep;
+  logic        sched_step;
 endinterface

@@ -254,6 +254,10 @@ class vg_test_factory;
         vg_test_pwr_gate_wake t = new(name);
         return t;
       end
+      "top_gw25_tas_gate", "top_sp10_tas_gate", "top_gw25_tas_gate_long": begin
+        vg_test_tas_gate t = new(name);
+        return t;
+      end
       default: return null;
     endcase
   endfunction

@@ -31,7 +31,7 @@ class vg_test_idle_gate extends vg_test_base;
 
   // Units each unit depends on (architecture, "Power and control"): it is idle for this
   // measure when it and all of them report idle.
-  function bit [6:0] deps(int k);
+  static function bit [6:0] deps(int k);
     case (k)
       0:       return 7'b000_0001;
       1:       return 7'b000_0011;

@@ -79,5 +79,6 @@ package vg_top_tests_pkg;
   `include "vg_test_pwr_quiesce_pfc.sv"
   `include "vg_test_pwr_quiesce_wake.sv"
   `include "vg_test_pwr_gate_wake.sv"
+  `include "vg_test_tas_gate.sv"
   `include "vg_test_factory.sv"
 endpackage
