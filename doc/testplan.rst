@@ -1464,10 +1464,13 @@ the APB answers from an emulated register file with a memory.
 test                   what it checks                                                    status
 =====================  ================================================================  ======
 pwr_ctl                250 random stretches of busy units, wake sources (host, RX, link  pass
-                       fault, quiesce stop) and register accesses, with configuration
+                       fault, quiesce stop, rate adapter idle-column events) and
+                       register accesses waking every unit, one or none, the schedule
+                       wake's selector sleep, with configuration
                        changes (``PWR_IDLE_CYCLES`` 0..63, ``PWR_FORCE_ON``,
                        ``GATE_EN``) inside register accesses: every enable in every
-                       cycle against the model; then each unit's idle-to-gated time at
+                       cycle against the model, the idle-column events two cycles
+                       later; then each unit's idle-to-gated time at
                        ``PWR_IDLE_CYCLES`` 1, 16 and 56 (expected the setting plus 1)
 pwr_qsc, pwr_qsc_10g   60 random quiesce scenarios (disabled, accepted, time limit,      pass
                        paused while draining, request withdrawn, wake while accepted)
@@ -1493,6 +1496,24 @@ top_gw25_idle_gate     gateway, 25G clocks, SerDes loopback, ``GATE_EN``: six ro
                        with host TX errors, TVALID gaps and host RX back-pressure at 1
                        and random values; the counters against the model
 top_sp10_idle_gate     the same in the sensor-port configuration at 10G clocks           pass
+top_gw25_tas_gate      gateway, 25G clocks, SerDes loopback, a random 802.1Qbv list      @GW@
+                       (entries 1.5 to 6 us, consecutive gate states different, run
+                       twice over per cycle): every gate-state change of the selector
+                       timed in core cycles from the first cycle whose PTP time is at
+                       the model's entry start, with gating off and then with
+                       ``GATE_EN`` at ``PWR_IDLE_CYCLES`` 56 (the same number of cycles
+                       required); the selector's gate open by that cycle (wake margin);
+                       every unit gated with the schedule running, each within 64
+                       cycles of going idle; 40 ``PWR_STATUS`` reads while gated (the
+                       queue manager and RX units gated in each, every unit in some;
+                       status reads open no gate); a ``TAS_GCL`` window read; 300
+                       random frames through the schedule at ``PWR_IDLE_CYCLES`` 48 with
+                       the frame-window checker and the scoreboards; every statistics
+                       counter through the window; a quiesce request accepted with the
+                       schedule running; a PTP time step with the selector gated
+top_sp10_tas_gate      the same in the sensor-port configuration at 10G clocks           @SP@
+top_gw25_tas_gate_long the same with four traffic rounds (1200 frames), the later ones   @LONG@
+                       with host RX back-pressure and TVALID gaps
 top_gw25_quiesce_time  gateway, 25G clocks, far end idle, ``QUIESCE_EN``, ``QSC_DRAIN``  pass
                        0: 12 trials, a burst of host frames (half of them 1000 octets
                        up to ``MAX_FRAME_LEN``), the request a random time into it
@@ -1520,8 +1541,8 @@ Measured (seeds of ``dv/tests/top/top.mk``):
 Quiesce racing with a PFC pause, with traffic in both directions and with a wake event is
 run by the top_*_pwr_quiesce_* tests (flow control, statistics and power section). Not
 covered: quiesce with ``QSC_DRAIN`` 1 at the top level, the APB time-out at the top level
-(the core clock never stops in the top-level bench), and gating with a running 802.1Qbv schedule or shapers (the selector
-then stays clocked by its idle rule). The RX wake margin (RX MAC clocked 13 or more
+(the core clock never stops in the top-level bench), and gating with shapers whose credits
+move (the selector then stays clocked). The RX wake margin (RX MAC clocked 13 or more
 cycles before the frame leaves the rate adapter) is derived on the unit page, not
 measured.
 

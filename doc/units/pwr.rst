@@ -298,10 +298,88 @@ Wake sources
 * Quiesce: while the quiesce stop and the queue manager's stop report differ (stop
   requested and not reported, or released and still reported), the queue manager is held
   open, so that it can report the stop and, after the request, its release.
-* A register access: from the bridge's request in the core domain (``req_valid``) until
-  its response is taken, every gate is open, so that a write's configuration change and
-  the one-cycle pulses of a command (``TAS_CMD``, ``PTP_CMD``, the gate control list
-  window) reach a clocked unit. The register file itself is never gated.
+* A register access, from its decode stage (``reg_wake_req_o`` of ``vg_pwr_regs``, one
+  cycle after the bridge's request) until its response is taken, opens the gates of the
+  units the decoder names (``reg_wake_units_o`` of ``vg_pwr_dec``, combinational from the
+  request stage's address): a write, every unit, so that its configuration change and the
+  one-cycle pulses of a command (``TAS_CMD``, ``PTP_CMD``, ``STAT_CMD``, ``FC_CMD``) reach
+  a clocked unit (the gates open one cycle before the write reaches the ``cfg_*`` ports,
+  two before a pulse); a read of ``STAT_*``, the statistics unit (``STAT_DATA_LO`` sends
+  the window request, and the unit clears a counter on read); a read of the ``TAS_GCL``
+  window, the selector (its list RAM answers); any other read, none. The register file
+  itself is never gated.
+
+  Reads checked for a need of a gated unit's clock (the read side effects in the register
+  file and its sub-blocks): ``STAT_DATA_LO`` (window request to the statistics unit and
+  its clear-on-read), the ``TAS_GCL`` window (request to the selector), both woken as
+  above; ``PCS_STATUS`` (clears ``TX_FIFO_ERR`` in the register file), ``PTP_TIME_NS``
+  (latches the seconds in the register file) and ``PTP_CAP_NS`` (pops the capture FIFO of
+  the never-gated time-stamp unit) need none. Every other read returns a register of the
+  file or a status output of a unit; a gated unit's outputs hold, and they hold the values
+  they would have clocked, since a unit is gated only while nothing changes in it (the
+  selector with a schedule: its gate states, change time and counters stay constant
+  between entries). So ``PWR_STATUS.GATED`` reads the closed gates
+  (``make test-top_gw25_tas_gate``: every read shows the queue manager and the RX units
+  gated, and some show every unit gated).
+* Schedule wake (``vg_pwr_schwake``): see "Gating with a running schedule" below.
+* Rate adapter idle-column events (``evt_ra_idle_ins_i``, ``evt_ra_idle_del_i``): the
+  statistics unit counts them, but the rate adapter is never gated. ``vg_pwr_ctl`` delays
+  them by two cycles (``evt_ra_idle_*_o`` to the statistics unit) and opens the
+  statistics unit's gate from the event's cycle to its delayed copy's, so the copy
+  reaches a running clock (it opens in the cycle after the event, the copy arrives in the
+  one after that).
+
+Gating with a running schedule
+==============================
+
+With a schedule running, the selector's own idle (``sts_idle_o``) stays low: its gate
+states follow the PTP time. Between two gate control entries nothing changes in it,
+though, so it reports ``sts_sched_idle_o`` (``vg_txsel_wake``: nothing queued, picked or
+popped, every credit zero, no event, the schedule operational with no change pending, no
+hold after a time step, the next entry fetched, no action in flight, the guard band's line
+model empty and no frame on the line, no MAC control frame waiting, all for 6 cycles so
+that the wake time is that of the current entry) with the wake time
+``sts_wake_sec_o``/``sts_wake_ns_o``: the PTP time of the schedule's next action (the
+cycle base plus the end of the current gate states: the next entry start or the cycle
+end) less the preparation time, 8 core cycles (21 ns at 25G, 52 ns at 10G by
+``TAS_CTRL.LINE_25G``). Both are registers of the gated selector, so they hold while it
+is gated.
+
+``vg_pwr_schwake`` (core clock, never gated) compares the PTP time with the wake time in
+two stages (the seconds in two 24-bit halves and the nanoseconds, then their
+combination) and gives ``sched_sleep_o`` to ``vg_pwr_ctl`` while ``sts_sched_idle_o``
+holds and the time is before the wake time; the controller then counts the selector as
+idle, so it is gated after ``PWR_IDLE_CYCLES``, and so are the MAC merge, the framer and
+the statistics unit as they go idle behind it. When the time reaches the wake time, the
+sleep ends, the selector's idle falls and its gate opens (and, by their dependency, those
+of the merge, the framer and the statistics unit):
+
+=======================================================  ==============
+path from the first cycle whose PTP time is at the wake  core cycles
+=======================================================  ==============
+compare, first stage                                     1
+compare, second stage (``sched_sleep_o`` falls)          1
+gate enable register (the gate opens)                    1
+=======================================================  ==============
+
+The selector's first edge must fall in the cycle whose PTP time first reaches the entry
+start: its compares of the time against the entry's end then see the time of that cycle,
+as without gating, and its registers hold older times (compares false) until then. With
+one PTP increment per core cycle that needs 3 cycles of preparation; the 8 built give a
+margin of 5 cycles, so an entry changes at the same PTP time and after the same number of
+cycles as with gating off. ``make test-top_gw25_tas_gate`` and ``top_sp10_tas_gate``
+measure both (see "Verification status"). The margin is counted in core cycles of the
+configured rate: a PTP increment much larger than the core period (a clock programmed to
+run fast) shortens it.
+
+A PTP time step: ``sched_sleep_o`` falls in the step's cycle and stays low for
+``STEP_HOLD`` (8) cycles, so the selector is clocked while it takes the step and retimes
+its schedule (then a pending restart keeps it clocked). The step pulse reaches the
+selector through ``vg_pwr_schwake`` (``sel_ptp_step_o``): passed on in a cycle in which
+the selector is clocked; held from the next cycle until one in which it is, when it finds
+the selector gated. Any other wake source or a queued frame wakes the selector as before.
+A quiesce request with a schedule running is accepted once every gate is closed between
+two entries (``make test-top_gw25_tas_gate``).
 
 Switching activity
 ==================
@@ -409,10 +487,16 @@ Checkers
   answered within the time-out; no request offered while an earlier one is outstanding;
   an answer outside the wait state only for an outstanding request.
 * ``vg_pwr_ctl_chk``: a gate closes only while gating is on, the unit is not forced on,
-  the unit and its dependencies are idle, no wake is active and the idle time has
-  reached the threshold (counted in the checker); a closed gate opens in the next cycle
-  on a wake or a busy unit; no unit stays gated while its idle is low; a register request
-  opens every gate; a forced unit stays open; enables known.
+  the unit and its dependencies are idle (the selector also while the schedule wake lets
+  it sleep), no wake is active and the idle time has reached the threshold (counted in the
+  checker); a closed gate opens in the next cycle on a wake or a busy unit; no unit stays
+  gated while its idle is low; a register request opens the gates of the units it names;
+  a forced unit stays open; the idle-column events leave two cycles later and only with
+  the statistics unit's clock running; enables known.
+* ``vg_pwr_schwake_chk``: the selector sleeps only while it reports its schedule idle;
+  the sleep ends at most 2 cycles after the PTP time reaches the wake time; no sleep in a
+  time step's cycle or the next; a step that finds the selector stopped is delivered in
+  its first clocked cycle, once; outputs known.
 * ``vg_pwr_qsc_chk``: accept and deny never together (core and host side); accept rises
   only after a cycle with every gate closed and the stop reported; the stop holds while
   accepted; a deny has a reason; accept, deny and wake fall after the request falls; wake
@@ -457,6 +541,14 @@ gating forced on. Not run at the top level: the quiesce sequence with ``QSC_DRAI
 the APB time-out, gating with a running schedule.
 
 Known weaknesses
-=========* The statistics unit is gated like the MAC units; the rate adapter's idle-column events
+================
+
+* The statistics unit is gated like the MAC units; the rate adapter's idle-column events
   (the only events from a never-gated unit) wake it and reach it two cycles late, after its
-  clock has resumed (top level, ``ra_idle_*_d2_q``).
+  clock has resumed (``vg_pwr_ctl``).
+* Gating with a running schedule wakes the selector, the MAC merge, the framer and the
+  statistics unit at every gate control entry, for at least ``PWR_IDLE_CYCLES`` plus about
+  8 cycles; entries shorter than that keep them clocked. The selector stays clocked while
+  a shaper credit is not zero.
+* The wake margin assumes a PTP increment of about one core period at the rate of
+  ``TAS_CTRL.LINE_25G``.

@@ -88,6 +88,8 @@ module              function
 ``vg_txsel_cbs``    credit-based shapers
 ``vg_txsel_slope``  shaper steps: idleSlope x 8 / port rate, scaled by OperCycleTime /
                     GateOpenTime while a schedule runs
+``vg_txsel_wake``   power control: idle but for the running schedule, and the wake
+                    time (below)
 ``vg_txsel_top``    S1/S2/S3 pipeline and pick (below)
 ==================  ==================================================================
 
@@ -294,7 +296,9 @@ path                                             cycles
 status sample -> pop (decision age at the pop)   3
 accepted pop -> next request of the same class   6 (7 with the guard band on), or
                                                  the engine's next ready cycle
-PTP time reaches an entry start -> gates         3
+PTP time reaches an entry start -> gates         3 (the same with gating on)
+schedule action -> ``sts_sched_idle_o`` low      1
+schedule settled -> ``sts_sched_idle_o`` high    6 (wake time valid after 3)
 ``cfg_tx_en_i`` -> first / last new request      3
 ConfigChange -> ConfigPending                    1
 ConfigChange -> ConfigChangeTime known           2 (future base) .. about 100
@@ -303,6 +307,41 @@ ConfigChange -> ConfigChangeTime known           2 (future base) .. about 100
 
 With every gate open and no schedule running, the pick pipeline is the one of the previous
 release: ``top_gw25_throughput`` and ``top_sp10_throughput`` measure the line rate.
+
+Idle and wake time (power control)
+==================================
+
+``sts_idle_o`` (registered): no class queued (``q_nonempty_i`` and its two samples), no
+pick or pop in the pipeline, every shaper credit zero, no switch or overrun event, and no
+schedule enabled, operational or pending. The selector is then gated like any unit
+(architecture, "Power and control").
+
+With a schedule running, ``sts_sched_idle_o`` (``vg_txsel_wake``, registered) holds the
+same conditions but the schedule's, while the schedule is settled between two actions
+(``quiet_o`` of ``vg_txsel_sched``: operational, ``TAS_CTRL.ENABLE``, no change pending,
+no hold after a time step, no time step being taken, the next entry fetched or the
+current one the last, no action blocked or in flight), the guard band's line model is
+empty with no frame on the line (``quiet_o`` of ``vg_txsel_guard``: no backlog, no frame
+end pending, no sof without its eof, so that no line beat reaches a stopped selector),
+and no MAC control frame waits (``fc_pending_i``), all for 6 consecutive cycles: an action
+lowers it the next cycle, and the wake time follows the schedule's state 3 cycles late.
+
+``sts_wake_sec_o``/``sts_wake_ns_o``: the PTP time of the next action, the cycle base
+(``base_sec_o``/``base_ns_o`` of ``vg_txsel_sched``) plus ``cur_end_o`` (the end of the
+current gate states: the next entry's start, or the cycle end for the last entry or one
+past the cycle end), less the preparation time of 8 core cycles (21 ns with
+``cfg_line_25g_i``, else 52 ns). Three stages, one add each: base ns plus the offset
+(below two seconds); less the preparation time; normalized into the previous, the same
+or the next second (the neighbours of the seconds computed beside). A schedule action
+always lies after the PTP time of the cycle that reports it, and the wake time moves only
+forward while the selector stays idle.
+
+While gated, every register holds: the compares of the time against the entry end
+(``off_q``, ``ge_*_q``) hold older times and read false, so the first edges after the
+wake refresh them before the entry start (3 cycles of pipeline: the wake must come in
+time for the edge of the cycle whose time reaches the start, see the power unit's page,
+"Gating with a running schedule"). A PTP time step reaches the selector through the power
+unit's schedule wake, which holds it for a gated selector until its clock runs.
 
 Checkers
 ========
