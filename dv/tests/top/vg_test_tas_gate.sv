@@ -327,11 +327,13 @@ class vg_test_tas_gate extends vg_test_tas_window;
     step_gated();
     $display("[%0t] %s: gate-state changes %0d with gating off, %0d with gating on", $realtime,
              name, n_chg[1], n_chg[2]);
-    $display({"[%0t] %s: cycles from the entry start to the gate states: %0d..%0d gating off, ",
+    $display("%s", $sformatf(
+             {"[%0t] %s: cycles from the entry start to the gate states: %0d..%0d gating off, ",
               "%0d..%0d gating on"}, $realtime, name, lat_min[1], lat_max[1], lat_min[2],
-             lat_max[2]);
-    $display({"[%0t] %s: wake margin: selector clocked %0d or more cycles before an entry ",
-              "start (%0d starts after a gated time)"}, $realtime, name, margin_min, n_woken);
+             lat_max[2]));
+    $display("%s", $sformatf(
+             {"[%0t] %s: wake margin: selector clocked %0d or more cycles before an entry ",
+              "start (%0d starts after a gated time)"}, $realtime, name, margin_min, n_woken));
     for (int k = 0; k < 7; k++)
       $display(
           "[%0t] %s: unit %0d gated %0d times, idle-to-gated worst %0d core cycles",
