@@ -915,7 +915,7 @@ its check does not exist yet.
      - run (receive-error tests known failing, README)
    * - Clock gating, quiesce, wake
      - pwr_* unit tests; top_*_idle_gate, top_gw25_quiesce_time, top_*_pwr_quiesce_*,
-       top_*_pwr_gate_wake
+       top_*_pwr_gate_wake, top_*_tas_gate*
      - vg_cg_fsp
      - run (quiesce with mid-frame traffic known failing, README)
    * - Ordered sets during idle deletion and insertion at +-100 ppm
@@ -1496,7 +1496,7 @@ top_gw25_idle_gate     gateway, 25G clocks, SerDes loopback, ``GATE_EN``: six ro
                        with host TX errors, TVALID gaps and host RX back-pressure at 1
                        and random values; the counters against the model
 top_sp10_idle_gate     the same in the sensor-port configuration at 10G clocks           pass
-top_gw25_tas_gate      gateway, 25G clocks, SerDes loopback, a random 802.1Qbv list      @GW@
+top_gw25_tas_gate      gateway, 25G clocks, SerDes loopback, a random 802.1Qbv list      pass
                        (entries 1.5 to 6 us, consecutive gate states different, run
                        twice over per cycle): every gate-state change of the selector
                        timed in core cycles from the first cycle whose PTP time is at
@@ -1511,8 +1511,8 @@ top_gw25_tas_gate      gateway, 25G clocks, SerDes loopback, a random 802.1Qbv l
                        the frame-window checker and the scoreboards; every statistics
                        counter through the window; a quiesce request accepted with the
                        schedule running; a PTP time step with the selector gated
-top_sp10_tas_gate      the same in the sensor-port configuration at 10G clocks           @SP@
-top_gw25_tas_gate_long the same with four traffic rounds (1200 frames), the later ones   @LONG@
+top_sp10_tas_gate      the same in the sensor-port configuration at 10G clocks           pass
+top_gw25_tas_gate_long the same with four traffic rounds (1200 frames), the later ones   pass
                        with host RX back-pressure and TVALID gaps
 top_gw25_quiesce_time  gateway, 25G clocks, far end idle, ``QUIESCE_EN``, ``QSC_DRAIN``  pass
                        0: 12 trials, a burst of host frames (half of them 1000 octets
@@ -1537,6 +1537,12 @@ Measured (seeds of ``dv/tests/top/top.mk``):
 * ``make test-top_gw25_quiesce_time``: request to accept worst 221, mean 122.0 core cycles
   over 12 trials; target one maximum frame time (1518 octets, preamble and gap: 193
   cycles) plus 100 = 293.
+* ``make test-top_gw25_tas_gate`` (``make test-top_sp10_tas_gate``): with a running
+  schedule every gate-state change 4 core cycles after the first cycle at its entry start,
+  gating off and on; the selector's clock resumes 5 or more cycles before each entry
+  start after a gated time (wake margin); idle-to-gated worst 57 core cycles at
+  ``PWR_IDLE_CYCLES`` 56 for the selector, merge, framer and statistics unit; a quiesce
+  request accepted after 64 (124) core cycles with the schedule running.
 
 Quiesce racing with a PFC pause, with traffic in both directions and with a wake event is
 run by the top_*_pwr_quiesce_* tests (flow control, statistics and power section). Not

@@ -531,14 +531,30 @@ alone. A planted fault (hold released early) was caught by ``vg_pwr_lpbk_chk``.
 
 Power and control (test plan, "Power and control"): the unit tests ``pwr_ctl``,
 ``pwr_qsc``, ``pwr_qsc_10g``, ``pwr_apb`` and ``pwr_apb_10g`` (``dv/tests/pwr``) and the
-top-level tests ``top_gw25_idle_gate``, ``top_sp10_idle_gate`` and
-``top_gw25_quiesce_time`` pass. Measured: idle-to-gated worst 64 core cycles (RX MAC at
+top-level tests ``top_gw25_idle_gate``, ``top_sp10_idle_gate``,
+``top_gw25_quiesce_time``, ``top_gw25_tas_gate``, ``top_sp10_tas_gate`` and
+``top_gw25_tas_gate_long`` pass. Measured: idle-to-gated worst 64 core cycles (RX MAC at
 ``PWR_IDLE_CYCLES`` 56), 57 for the other units (``make test-top_gw25_idle_gate``; target
 64); quiesce request to accept worst 221 core cycles against 293 (one 1518-octet frame
-time plus 100; ``make test-top_gw25_quiesce_time``). The suite's other top-level tests
-run with gating off (the reset of ``PWR_CTRL.GATE_EN``): no test runs the whole suite with
-gating forced on. Not run at the top level: the quiesce sequence with ``QSC_DRAIN`` set,
-the APB time-out, gating with a running schedule.
+time plus 100; ``make test-top_gw25_quiesce_time``).
+
+Gating with a running schedule (``make test-top_gw25_tas_gate``, 25G clocks, 16 entries;
+``make test-top_sp10_tas_gate``, 10G clocks, 8 entries): every gate-state change comes 4
+core cycles after the first cycle whose PTP time is at its entry start, with gating off
+and with gating on (48 and 89 changes at 25G, 24 and 66 at 10G); the selector's clock
+resumes 5 or more cycles before each entry start that follows a gated time (82 such
+starts at 25G; the wake margin, 8 cycles of preparation less the 3 of the path);
+idle-to-gated worst 57 core cycles at ``PWR_IDLE_CYCLES`` 56 for the selector, the MAC
+merge, the framer and the statistics unit, gated again after each entry; 36 of 40
+``PWR_STATUS`` reads while gated show every unit gated and all 40 the queue manager and
+the RX units; a quiesce request with the schedule running accepted after 64 core cycles
+(25G) and 124 (10G). ``top_gw25_tas_gate_long`` runs 1200 frames through the schedule with
+gating on, host RX back-pressure and TVALID gaps, every frame inside its window. During
+development, with that traffic at ``PWR_IDLE_CYCLES`` 56, the RX MAC was once gated 65
+cycles after its idle rose (its RX activity hold ended 8 cycles after it); the tests run
+their traffic at 48. The suite's other top-level tests run with gating off (the reset of
+``PWR_CTRL.GATE_EN``): no test runs the whole suite with gating forced on. Not run at the
+top level: the quiesce sequence with ``QSC_DRAIN`` set, the APB time-out.
 
 Known weaknesses
 ================
@@ -552,3 +568,12 @@ Known weaknesses
   a shaper credit is not zero.
 * The wake margin assumes a PTP increment of about one core period at the rate of
   ``TAS_CTRL.LINE_25G``.
+* The selector gates once its guard band's line model is empty; a frame that reaches the
+  framer later than that model (held in the MAC merge) passes while the selector may be
+  gated, so a gate closing on it would not be counted in ``TAS_OVERRUNS``.
+* After a PTP time step the selector stays clocked until its schedule restarts (the next
+  whole cycle from its base), so a quiesce request in that time is denied at
+  ``PWR_QSC_LIMIT`` if the restart is further away.
+* The RX MAC's idle-to-gated time is its RX activity hold (40 RX PCS cycles, which may end
+  up to 8 core cycles after its own idle) plus ``PWR_IDLE_CYCLES`` plus 1: at 56 it can
+  reach 65, one over the specification's 64.
