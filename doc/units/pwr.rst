@@ -543,7 +543,7 @@ Gating with a running schedule (``make test-top_gw25_tas_gate``, 25G clocks, 16 
 core cycles after the first cycle whose PTP time is at its entry start, with gating off
 and with gating on (48 and 89 changes at 25G, 24 and 66 at 10G); the selector's clock
 resumes 5 or more cycles before each entry start that follows a gated time (82 such
-starts at 25G; the wake margin, 8 cycles of preparation less the 3 of the path);
+starts at 25G, 51 at 10G; the wake margin, 8 cycles of preparation less the 3 of the path);
 idle-to-gated worst 57 core cycles at ``PWR_IDLE_CYCLES`` 56 for the selector, the MAC
 merge, the framer and the statistics unit, gated again after each entry; 36 of 40
 ``PWR_STATUS`` reads while gated show every unit gated and all 40 the queue manager and
