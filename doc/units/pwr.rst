@@ -549,7 +549,9 @@ merge, the framer and the statistics unit, gated again after each entry; 36 of 4
 ``PWR_STATUS`` reads while gated show every unit gated and all 40 the queue manager and
 the RX units; a quiesce request with the schedule running accepted after 64 core cycles
 (25G) and 124 (10G). ``top_gw25_tas_gate_long`` runs 1200 frames through the schedule with
-gating on, host RX back-pressure and TVALID gaps, every frame inside its window. During
+gating on, host RX back-pressure and TVALID gaps, every frame inside its window. A
+planted fault, a preparation time of 5 ns at 25G (2 core cycles, one short of the path),
+is caught by ``top_gw25_tas_gate`` (entry starts with the selector still gated). During
 development, with that traffic at ``PWR_IDLE_CYCLES`` 56, the RX MAC was once gated 65
 cycles after its idle rose (its RX activity hold ended 8 cycles after it); the tests run
 their traffic at 48. The suite's other top-level tests run with gating off (the reset of
