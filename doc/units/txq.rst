@@ -100,13 +100,14 @@ beat, if its class has no room:
 * with ``cfg_admit_drop_i`` set for the class, the frame is discarded whole: no word of
   it reaches the buffer (so nothing waits for a cell), its beats are consumed up to
   TLAST, and its discard record (``stat_txq_*``, reason 3) and ``evt_drop_o`` mark it;
-* else a cut-through frame waits at its first beat until its class has room, holding the
-  host port, so that an opened frame never stalls for lack of cells; a store-and-forward
-  frame goes on and waits wherever the buffer refuses a word (the cell back-pressure of
-  the buffer, which also enforces the quota and the reserves), as before admission
-  existed. Holding every store-and-forward frame for a whole maximum frame of room would
-  serialize frames whenever the maximum frame is close to the buffer size (a 9216-byte
-  maximum in the 4 KB sensor-port buffer allows one frame at a time).
+* else the frame waits at its first beat until its class has room, holding the host
+  port, so that a frame once taken never stalls for lack of cells: an opened cut-through
+  frame could otherwise run dry on the line, and under the quiesce hold (no frame popped,
+  so no cell freed) a store-and-forward frame stalled in its middle could never end and
+  the host port would never reach the frame boundary at which it closes. The cell
+  back-pressure of the buffer still enforces the quota and the reserves word by word. The
+  cost: a class whose maximum frame needs most of the buffer (the 9216-byte maximum in
+  the 4 KB sensor-port buffer) admits one frame at a time.
 
 ``sts_class_room_o`` is ``q_room`` registered; ``s_axis_tx_class_ready_o`` is the same bit
 through ``vg_sync_bit`` (two host flops). A host that sends only into classes whose bit is
@@ -300,9 +301,9 @@ buffer's admission checkers bound.
   frame's TLAST (the writer has closed the frame, which is still on the line: it must leave
   intact, no count) or before its last beat (the line runs dry before the close: /E/, a
   bad FCS and one count in ``TXQ_CT_ERR``).
-* With cut-through on, a class whose maximum frame needs the whole buffer (the 9216-byte
-  maximum in the 4 KB sensor-port buffer) admits one frame at a time, since every frame
-  of a cut-through class waits at its first beat for room for a maximum frame.
+* A class whose maximum frame needs the whole buffer (the 9216-byte maximum in the 4 KB
+  sensor-port buffer) admits one frame at a time, since every frame waits at its first
+  beat for room for a maximum frame (with admission holding).
 * Sensor-port configuration: the writer takes one 64-bit beat per core cycle, exactly the
   line rate at 10G, so an opened frame has only its ``cfg_ct_start_i`` words, the pipeline
   and what the host FIFO holds as head start: a host TVALID gap longer than that ends the

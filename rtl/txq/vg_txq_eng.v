@@ -9,9 +9,10 @@
 // (the length of an open cut-through frame is its provisional one). A buffer word with
 // rd_err_i (the writer aborted an open frame) becomes one eof beat with err. Underrun: once
 // the first beat of a cut-through frame (descriptor CT) has left, a cycle with no beat for
-// it before its end loads an eof beat with err (data not to be used); the buffer drops the
-// frame (rd_drop_o) while it is still open at its writer (open_i) and the last one popped,
-// else the engine discards the frame's later words up to its last.
+// it before its end loads an eof beat with err; the buffer drops the frame (rd_drop_o)
+// while it is still open at its writer (open_i) and the last one popped, else the engine
+// discards its later words up to its last. Under hold_i (quiesce) no first beat is loaded:
+// a popped frame waits at the buffer output, a frame already started finishes.
 // Latency: 1 cycle from a buffer word to its first beat (output register).
 // Handshake: AXI4-Stream rules on both sides; the buffer word is taken with its last beat;
 // rd_ready_o and rd_drop_o depend on tx_ready_i and registers, never on rd_valid_i for
@@ -26,6 +27,8 @@ module vg_txq_eng #(
     // clock and reset
     input  wire              clk_i,
     input  wire              rst_ni,
+    // quiesce hold: no frame starts on the output
+    input  wire              hold_i,
     // pops of this engine (accepted dequeue requests) and the pop block
     input  wire              pop_i,
     output wire              pop_block_o,
@@ -53,7 +56,8 @@ module vg_txq_eng #(
     output wire              tx_err_o,
     // a frame ended in error (one cycle)
     output wire              evt_ct_err_o,
-    // idle: no pop pending, no frame on the output or at the buffer output (power control)
+    // idle: no pop pending, no frame on the output, and none at the buffer output unless
+    // held there (power control)
     output wire              sts_idle_o
 );
 
@@ -112,12 +116,14 @@ module vg_txq_eng #(
   reg skip_q;  // after an underrun without a drop: the frame's later words are discarded
   reg skip_d;
   wire ld = ~ob_valid_q | tx_ready_i;
-  wire take_beat = ld & rd_valid_i & ~skip_q;
+  // a frame's first word waits at the buffer output while the quiesce hold is set
+  wire sof_held = hold_i & rd_sof_i & (slot_q == 2'd0) & ~skip_q;
+  wire take_beat = ld & rd_valid_i & ~skip_q & ~sof_held;
   wire underrun = ld & frm_q & ct_q & ~rd_valid_i & ~skip_q;
   wire err_beat = take_beat & rd_err_i;
 
   // The buffer drops the frame only while it is the last one popped and still open.
-  assign rd_ready_o = skip_q | (ld & word_end);
+  assign rd_ready_o = skip_q | (ld & word_end & ~sof_held);
   assign rd_drop_o  = underrun & open_i & ~pend_q;
 
   always @* begin
@@ -225,8 +231,9 @@ module vg_txq_eng #(
   assign pop_block_o  = pend_q | (wait_eof_q & open_i);
   assign evt_ct_err_o = evt_q;
 
-  // ---- power control ----
-  wire idle_w = ~pend_q & ~frm_q & ~ob_valid_q & ~wait_eof_q & ~skip_q & ~rd_valid_i & ~evt_q;
+  // ---- power control: idle also with a popped frame held at the buffer output ----
+  wire out_quiet = ~pend_q & ~frm_q & ~ob_valid_q & ~skip_q & ~evt_q;
+  wire idle_w = out_quiet & ((~wait_eof_q & ~rd_valid_i) | (rd_valid_i & sof_held));
 
   assign sts_idle_o = idle_w;
 

@@ -12,7 +12,7 @@
 // write to q_nonempty_o 1; accepted dequeue to first tx beat 4 (6 while the other engine
 // reads and holds the read turn).
 // Handshakes: AXI4-Stream rules on s_axis_*, deq_* and tx_*; s_axis_tready_o is low while
-// the FIFO is full (buffer back-pressure, or a cut-through frame held for room).
+// the FIFO is full (buffer back-pressure, or a frame held at its start for room).
 // deq_*_ready_o (registers) is high in even cycles while the buffer engine has requested
 // every word of its previous frame and the output engine does not block pops.
 // Bad host frames (TKEEP hole or all zero, TDEST >= NUM_CLASSES, over the class limit) and
@@ -177,6 +177,7 @@ module vg_txq_top #(
   wire             hf_wready;
   // power control, core side (declared here, used below)
   wire             wr_idle;
+  wire             wr_room_wait;
   reg              hold_deq_q;
 
   assign hf_wdata = {
@@ -322,7 +323,8 @@ module vg_txq_top #(
       .stat_txq_valid_o (wr_stat_valid),
       .stat_txq_cls_o   (wr_stat_cls),
       .stat_txq_reason_o(wr_stat_reason),
-      .sts_idle_o       (wr_idle)
+      .sts_idle_o       (wr_idle),
+      .sts_room_wait_o  (wr_room_wait)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -497,6 +499,7 @@ module vg_txq_top #(
   ) u_eng_e (
       .clk_i       (clk_core_i),
       .rst_ni      (rst_core_ni),
+      .hold_i      (hold_deq_q),
       .pop_i       (pop[ENG_E]),
       .pop_block_o (pop_block[ENG_E]),
       .rd_valid_i  (rd_valid[ENG_E]),
@@ -528,6 +531,7 @@ module vg_txq_top #(
   ) u_eng_p (
       .clk_i       (clk_core_i),
       .rst_ni      (rst_core_ni),
+      .hold_i      (hold_deq_q),
       .pop_i       (pop[ENG_P]),
       .pop_block_o (pop_block[ENG_P]),
       .rd_valid_i  (rd_valid[ENG_P]),
@@ -601,11 +605,15 @@ module vg_txq_top #(
   assign stat_txq_reason_o = wr_stat_valid ? wr_stat_reason : 3'd4;
 
   // ---------------------------------------------------------------------------------------
-  // Power control, core side. Idle: no host word at the FIFO output, the writer at a frame
-  // boundary, both engines empty, no event pending, and no frame in the buffer (or the
-  // quiesce hold settled: no pop for HOLD_SETTLE cycles, longer than the selector's
-  // pipeline from q_nonempty_o to a request). Stopped: the host port closed with its FIFO
-  // drained, the same core conditions; stored frames stay only under the hold.
+  // Power control, core side. Quiesce hold (hold_deq_q): no pop, every queue shown empty,
+  // and no frame started by an engine (a popped one waits at the buffer output), except
+  // while a host frame waits at its first beat for room: the host port closes only after
+  // that frame's TLAST, and only frames sent on the line free cells for it. Idle: no host
+  // word at the FIFO output, the writer at a frame boundary, both engines empty (or holding
+  // a popped frame), no event pending, and no frame in the buffer (or the hold settled: no
+  // pop for HOLD_SETTLE cycles, longer than the selector's pipeline from q_nonempty_o to a
+  // request). Stopped: the host port closed with its FIFO drained, the same core
+  // conditions; stored frames stay only under the hold.
   // ---------------------------------------------------------------------------------------
   reg [2:0] hold_cnt_q;
   reg idle_q;
@@ -633,7 +641,7 @@ module vg_txq_top #(
       idle_q     <= 1'b0;
       stopped_q  <= 1'b0;
     end else begin
-      hold_deq_q <= qsc_hold_i;
+      hold_deq_q <= qsc_hold_i & ~wr_room_wait;
       hold_cnt_q <= !hold_deq_q ? 3'd0 : hold_settled ? hold_cnt_q : hold_cnt_q + 3'd1;
       idle_q     <= core_quiet & (buf_empty | hold_settled);
       stopped_q  <= stop_core & core_quiet & (buf_empty | hold_settled);

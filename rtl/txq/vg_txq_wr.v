@@ -16,8 +16,8 @@
 // Latency: a word leaves in the cycle after its last beat is taken; it waits in the
 // output register until the buffer takes it.
 // Handshake: in_ready_o = output register empty or being emptied, and not the first beat
-// of a cut-through frame held for room (class without room, cfg_admit_drop_i clear), nor a
-// first beat while ts_disc_ready_i is low; never depends on in_valid_i.
+// of a frame held for room (class without room, cfg_admit_drop_i clear), nor a first beat
+// while ts_disc_ready_i is low; never depends on in_valid_i.
 // Reset: asynchronous, active low; no frame in progress, counters zero.
 // Parameters: HOST_DATA_W 64 or 128, NUM_CLASSES 2..8, DESC_W 27.
 module vg_txq_wr #(
@@ -65,8 +65,10 @@ module vg_txq_wr #(
     output wire                      stat_txq_valid_o,
     output wire [               2:0] stat_txq_cls_o,
     output wire [               2:0] stat_txq_reason_o,
-    // idle: at a frame boundary with no word in the output register (power control)
-    output wire                      sts_idle_o
+    // power control: idle at a frame boundary with no word in the output register; a first
+    // beat waiting for room (only frames sent on the line can make room for it)
+    output wire                      sts_idle_o,
+    output wire                      sts_room_wait_o
 );
 
   `include "vg_mac.vh"
@@ -141,13 +143,14 @@ module vg_txq_wr #(
   // Class of the first beat, as an index that stays inside the per-class vectors.
   wire    [     CIW-1:0] cidx = dest_ok ? in_dest_i[CIW-1:0] : {CIW{1'b0}};
   wire    [      LW-1:0] cls_lim = lim_i[LW*cidx+:LW];
-  // Admission at the first beat, for a class without room: with cfg_admit_drop_i the frame
-  // is discarded whole (nothing of it reaches the buffer); else a cut-through frame waits
-  // here until its class has room (it must not stall once open), and a store-and-forward
-  // frame goes on and waits wherever the buffer refuses a word (cell back-pressure).
+  // Admission at the first beat, for a class without room for one maximum frame: with
+  // cfg_admit_drop_i the frame is discarded whole (nothing of it reaches the buffer); else
+  // it waits here until its class has room, so that a frame once started never waits for
+  // a cell: a cut-through frame must not stall once open, and a quiesce hold (no frame
+  // popped, so no cell freed) must not stop a host frame in its middle.
   wire                   ct_cls = cfg_ct_en_i[cidx] & ~cfg_preempt_map_i[cidx];
   wire                   no_room = first_q & dest_ok & ~q_room_i[cidx];
-  wire                   hold = no_room & ~cfg_admit_drop_i[cidx] & ct_cls;
+  wire                   hold = no_room & ~cfg_admit_drop_i[cidx];
   wire                   quota_bad = no_room & cfg_admit_drop_i[cidx];
 
   // Bytes of this beat: KW before TLAST, the count of set TKEEP bits on TLAST.
@@ -404,16 +407,17 @@ module vg_txq_wr #(
     end
   end
 
-  assign wr_valid_o  = wo_valid_q;
-  assign wr_data_o   = wo_data_q;
-  assign wr_sof_o    = wo_sof_q;
-  assign wr_eof_o    = wo_eof_q;
-  assign wr_commit_o = wo_commit_q;
-  assign wr_open_o   = wo_open_q;
-  assign wr_queue_o  = wo_queue_q;
-  assign wr_desc_o   = wo_desc_q;
-  assign evt_drop_o  = evt_q;
-  assign sts_idle_o  = first_q & ~wo_valid_q & ~evt_q;
+  assign wr_valid_o      = wo_valid_q;
+  assign wr_data_o       = wo_data_q;
+  assign wr_sof_o        = wo_sof_q;
+  assign wr_eof_o        = wo_eof_q;
+  assign wr_commit_o     = wo_commit_q;
+  assign wr_open_o       = wo_open_q;
+  assign wr_queue_o      = wo_queue_q;
+  assign wr_desc_o       = wo_desc_q;
+  assign evt_drop_o      = evt_q;
+  assign sts_idle_o      = first_q & ~wo_valid_q & ~evt_q;
+  assign sts_room_wait_o = in_valid_i & hold;
 
 endmodule
 `resetall

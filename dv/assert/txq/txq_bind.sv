@@ -70,6 +70,7 @@ bind vg_txq_eng vg_txq_eng_chk #(
 ) u_vg_txq_eng_chk (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
+    .hold_i      (hold_i),
     .pop_i       (pop_i),
     .pop_block_o (pop_block_o),
     .rd_valid_i  (rd_valid_i),

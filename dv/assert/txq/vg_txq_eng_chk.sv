@@ -6,11 +6,13 @@
 // count equals its length field (at most the provisional length for a cut-through frame);
 // every pop gives exactly one eof beat; no pop while the engine blocks pops; a drop is
 // followed by the error beat, and the buffer sends no word between a drop and the next pop.
+// Under the quiesce hold no frame starts: a first beat appears only if it was there before.
 module vg_txq_eng_chk #(
     parameter int DESC_W = 27
 ) (
     input logic              clk_i,
     input logic              rst_ni,
+    input logic              hold_i,
     input logic              pop_i,
     input logic              pop_block_o,
     input logic              rd_valid_i,
@@ -133,6 +135,11 @@ module vg_txq_eng_chk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rd_drop_o |=> tx_valid_o && tx_eof_o && tx_err_o)
   else $error("vg_txq_eng_chk: a drop not followed by the error beat");
+
+  a_hold_no_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hold_i && !(tx_valid_o && tx_sof_o) |=> !(tx_valid_o && tx_sof_o))
+  else $error("vg_txq_eng_chk: a frame started on the output under the quiesce hold");
 
   a_drop_no_word :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dropped_q |-> !rd_valid_i)
