@@ -700,12 +700,12 @@ New ports of ``vg_txq_top``:
   - 4; longer frames are discarded and counted as length drops),
   ``cfg_q_quota_i[NC*16-1:0]``, ``cfg_q_reserve_i[NC*16-1:0]`` (cells),
   ``cfg_admit_drop_i[NC-1:0]`` (1 = a frame whose class has no room for one maximum frame
-  at its first beat is discarded whole and counted; 0 = it waits for room, holding the
-  host port: a cut-through frame at its first beat, so that it never stalls once open; a
-  store-and-forward frame where the buffer refuses a word, the cell back-pressure that
-  also enforces quota and reserve). ``cfg_room_cells_i`` of the buffer is the cells of
-  one ``cfg_max_frame_len_i`` frame plus one (the room status may lag the previous frame's
-  last cell), at most every cell.
+  at its first beat is discarded whole and counted; 0 = it waits at its first beat for
+  room, holding the host port, so that no frame stalls once taken: a cut-through frame
+  once open, and a store-and-forward frame under the quiesce hold, when no cell is freed;
+  the cell back-pressure still enforces quota and reserve). ``cfg_room_cells_i`` of the
+  buffer is the cells of one ``cfg_max_frame_len_i`` frame plus one (the room status may
+  lag the previous frame's last cell), at most every cell.
 * ``s_axis_tx_class_ready_o[NC-1:0]`` (host domain, through ``vg_sync_bit``): class ``c``
   has room for one maximum frame. Quasi-static; a host avoids sending into a full class.
 * ``q_head_len_o`` of an open cut-through head frame is its class's maximum SDU.
@@ -1429,18 +1429,27 @@ this section was corrected where the first text could not hold, as noted.
   accepting host frames at the next frame boundary (``s_axis_tx_tready_o`` low after the
   TLAST beat of a frame in progress) and reports ``sts_qsc_stopped_o``; frames already
   queued are kept in the buffer (``PWR_CTRL.QSC_DRAIN`` = 0, reset: ``qsc_hold_o``, the
-  queue manager pops no frame and shows every queue empty to the selector) or sent first
-  (1); the frame on the line and a preemptable frame in reassembly on receive finish;
-  every unit is gated as it goes idle (``qsc_gate_o`` gates whatever ``GATE_EN``); when the
-  stop is reported and every gate is closed, ``pwr_quiesce_accept_o`` rises (host domain).
+  queue manager pops no frame, shows every queue empty to the selector and starts no
+  frame on an engine, so a frame popped just before the hold waits at its buffer output
+  until the release; while the host's frame in progress waits at its first beat for room
+  in a full buffer, the hold lets frames leave, which alone free cells for it) or sent
+  first (1); the frame on the line and a preemptable frame in reassembly on receive
+  finish; every unit is gated as it goes idle (``qsc_gate_o`` gates whatever ``GATE_EN``,
+  and while it is high a gate closes after one idle cycle, the smallest
+  ``PWR_IDLE_CYCLES``, whatever the register); when the stop is reported and every gate
+  is closed, ``pwr_quiesce_accept_o`` rises (host domain).
   With ``QSC_DRAIN`` = 0 and a host that ends its frame in progress at line rate, the
   accept comes within one maximum frame time plus 100 core cycles of the request (the
   specification's target), with frames arriving on the receive side too: a received
   frame in progress (and a preemptable frame in reassembly) is finished into the RX buffer
   and kept there with ``QSC_DRAIN`` = 0 (``qsc_hold_o`` to the classifier too, which then
   starts no new frame to the host and is idle with frames stored; a frame already
-  started to the host is finished), delivered after the wake; with ``QSC_DRAIN`` = 1 the
-  RX buffer is emptied to the host first. Deny
+  started to the host is finished), delivered after the release; with ``QSC_DRAIN`` = 1 the
+  RX buffer is emptied to the host first. New ports of ``vg_rxcb_top`` (core domain):
+  ``qsc_hold_i`` and ``sts_qsc_hold_o``, its registered copy; the top level counts the
+  classifier as not idle while the two differ, so that it is clocked to see the hold rise
+  and, at the release, fall and send what it kept (frames that arrived while quiesced
+  wake the RX units as at any time and are kept too). Deny
   (``pwr_quiesce_deny_o``, reason in ``PWR_STATUS.DENY_REASON``): quiesce not enabled
   (``PWR_CTRL.QUIESCE_EN`` = 0); with ``QSC_DRAIN`` = 1, a class paused by flow control
   holds queued frames; or no accept within ``PWR_QSC_LIMIT`` core cycles

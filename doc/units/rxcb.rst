@@ -192,6 +192,16 @@ arrives in a higher class while a frame is being read or waits toward the host g
 popped queue shows empty from the cycle after the pop until its head descriptor is refilled,
 which ends before the engine can be idle again.
 
+Quiesce hold (``qsc_hold_i`` of ``vg_rxcb_top``, registered there and given back as
+``sts_qsc_hold_o``; power and control unit page, "Quiesce sequencer"): while it is set the
+reader makes no new choice; a request already registered is popped and its frame goes to
+the host whole. Received frames are still classified and stored. The unit's idle then
+asks, instead of an empty buffer, that the reader is quiet (no choice, no request, no
+popped word left toward the host FIFO) besides the usual quiet time with empty FIFOs, and
+it falls in the cycle the hold input and its copy differ, so that the release restarts the
+reader at once and the stored frames leave in their order (strict priority, each queue in
+arrival order, as at any time).
+
 The limit bounds what host back-pressure can put ahead of a later higher-class frame: while
 the host stalls, the popped frame's words stay counted (in the FIFO or in the engine), so no
 further frame is popped once more than 4 words are committed. Words already in the FIFO's

@@ -9,6 +9,9 @@
 // class (vg_prio_enc, class 7 first) is registered as the pop request, which the buffer
 // takes in its next pop slot. Words stream in pop order to the host FIFO with their eof
 // flag and the descriptor fields of their frame.
+// While hold_i (the quiesce hold, registered) no new choice is made: a request already
+// registered is popped and its frame finishes; sts_quiet_o shows no choice, request or
+// popped word left toward the host FIFO.
 // Latency: engine idle and committed words <= CMT_MAX seen in cycle t -> choice in t+1 ->
 // pop in t+2. Words pass combinationally (rd_* to fifo_*).
 // Handshake: rd_req_valid_o is raised only for a slot in which rd_req_ready_i is known to
@@ -26,6 +29,9 @@ module vg_rxcb_rd #(
     // clock and reset
     input  wire                          clk_i,
     input  wire                          rst_ni,
+    // quiesce hold: no new frame toward the host; nothing left in flight toward it
+    input  wire                          hold_i,
+    output wire                          sts_quiet_o,
     // buffer queue status
     input  wire [       NUM_CLASSES-1:0] q_nonempty_i,
     input  wire [NUM_CLASSES*DESC_W-1:0] q_head_desc_i,
@@ -145,7 +151,7 @@ module vg_rxcb_rd #(
   wire pop = req_q & rd_req_ready_i;
 
   always @* begin
-    pick_d = rd_req_ready_i & ~req_q & cmt_low;
+    pick_d = rd_req_ready_i & ~req_q & cmt_low & ~hold_i;
   end
 
   always @* begin
@@ -190,6 +196,7 @@ module vg_rxcb_rd #(
   end
 
   assign rd_req_valid_o = req_q;
+  assign sts_quiet_o = ~pick_q & ~req_q & (infl_q == {CW{1'b0}});
   assign rd_req_queue_o = req_cls_q;
 
   // ---- word stream to the host FIFO ----

@@ -9,10 +9,11 @@
 // contexts (rx_ctx_i: 0 express, 1 preemptable) run through every stage and the buffer's
 // two write contexts, so an express frame is stored while a preemptable frame is open.
 // vg_rxcb_rd pops frames by strict priority (class 7 first) at frame boundaries, while at
-// most 4 words are queued toward the host; the words cross to the host domain through
-// vg_fifo_async and vg_rxcb_unpack drives the host RX AXI4-Stream. Latency (unit page "RX
-// classifier and buffer", section "Latency"): last RX beat to commit 6 or 7 core cycles;
-// commit to the first host beat 8 to 11 core cycles plus 4 to 5 host cycles (host idle).
+// most 4 words are queued toward the host and no quiesce hold is set; the words cross to
+// the host domain through vg_fifo_async and vg_rxcb_unpack drives the host RX AXI4-Stream.
+// Latency (unit page "RX classifier and buffer", section "Latency"): last RX beat to
+// commit 6 or 7 core cycles; commit to the first host beat 8 to 11 core cycles plus 4 to 5
+// host cycles (host idle).
 // Handshake: the RX MAC stream has no back-pressure; the host stream follows AXI4-Stream
 // rules; host back-pressure only fills the buffer (then frames are tail-dropped).
 // Clock domains: rx_*, cfg_*, cnt_*, sts_*, evt_* in clk_core_i; m_axis_* in clk_host_i.
@@ -67,8 +68,12 @@ module vg_rxcb_top #(
     output wire [NUM_CLASSES*16-1:0] sts_q_cells_o,
     output wire [              15:0] sts_free_cells_o,
     output wire                      evt_drop_o,
-    // idle: QUIET_CYC cycles with no RX beat, both FIFOs and the buffer empty and no event
-    // (power control, core domain)
+    // power control (core domain). Quiesce hold: no new frame to the host (one already
+    // started finishes), and its registered copy. Idle: QUIET_CYC cycles with no RX beat,
+    // both FIFOs empty, no event, and the buffer empty or, under the hold, nothing in
+    // flight toward the host (received frames stay stored)
+    input  wire                      qsc_hold_i,
+    output wire                      sts_qsc_hold_o,
     output wire                      sts_idle_o,
     // RX queue record for the statistics unit (one per frame decision)
     output wire                      stat_rxq_valid_o,
@@ -401,6 +406,8 @@ module vg_rxcb_top #(
   wire [      8:0] hf_wr_stat;
   wire [     61:0] hf_wr_ts;
   wire [HF_LW-1:0] hf_wr_level;
+  reg              qsc_hold_q;
+  wire             rd_quiet;
 
   vg_rxcb_rd #(
       .NUM_CLASSES(NC),
@@ -409,6 +416,8 @@ module vg_rxcb_top #(
   ) u_rd (
       .clk_i         (clk_core_i),
       .rst_ni        (rst_core_ni),
+      .hold_i        (qsc_hold_q),
+      .sts_quiet_o   (rd_quiet),
       .q_nonempty_i  (q_nonempty),
       .q_head_desc_i (q_head_desc),
       .rd_req_valid_o(rq_valid),
@@ -503,27 +512,34 @@ module vg_rxcb_top #(
   // ---------------------------------------------------------------------------------------
   // Power control: registered idle. The quiet time covers the classifier, packer, commit
   // and buffer read pipelines (at most 8 cycles from a beat or a word to the next stage's
-  // status), so that no frame or word is between the stages that the levels watch.
+  // status), so that no frame or word is between the stages that the levels watch. Under
+  // the quiesce hold the stored frames stay: idle once the reader has nothing in flight
+  // toward the host. The hold copy goes out so that the power unit keeps this unit clocked
+  // until it has seen a change of the hold (its release must reach the reader).
   // ---------------------------------------------------------------------------------------
   localparam integer NUM_CELLS = BUF_BYTES / CELL_BYTES;
   localparam [3:0] QUIET_CYC = 4'd12;
 
   reg [3:0] quiet_q;
   reg idle_q;
+  wire buf_empty = (sts_free_cells_o == NUM_CELLS[15:0]);
   wire       empty_now = ~rx_valid_i & (wf_level == {WF_LW{1'b0}}) &
-      (hf_wr_level == {HF_LW{1'b0}}) & (sts_free_cells_o == NUM_CELLS[15:0]) & ~evt_drop_o;
+      (hf_wr_level == {HF_LW{1'b0}}) & (buf_empty | (qsc_hold_q & rd_quiet)) & ~evt_drop_o;
 
   always @(posedge clk_core_i or negedge rst_core_ni) begin : p_idle_q
     if (!rst_core_ni) begin
-      quiet_q <= 4'd0;
-      idle_q  <= 1'b0;
+      qsc_hold_q <= 1'b0;
+      quiet_q    <= 4'd0;
+      idle_q     <= 1'b0;
     end else begin
-      quiet_q <= !empty_now ? 4'd0 : (quiet_q == QUIET_CYC) ? quiet_q : quiet_q + 4'd1;
-      idle_q  <= empty_now & (quiet_q == QUIET_CYC);
+      qsc_hold_q <= qsc_hold_i;
+      quiet_q    <= !empty_now ? 4'd0 : (quiet_q == QUIET_CYC) ? quiet_q : quiet_q + 4'd1;
+      idle_q     <= empty_now & (quiet_q == QUIET_CYC) & (qsc_hold_i == qsc_hold_q);
     end
   end
 
-  assign sts_idle_o = idle_q;
+  assign sts_idle_o     = idle_q;
+  assign sts_qsc_hold_o = qsc_hold_q;
 
 endmodule
 `resetall

@@ -337,6 +337,17 @@ module vg_mac_top #(
   wire                     clk_rxmac;
   wire                     clk_rxcb;
 
+  // Quiesce: received frames kept in the RX buffer under the hold, and the idle threshold
+  // while quiescing. The classifier counts as busy while its copy of the hold differs
+  // from the sequencer's, so that it is clocked to see the hold rise and, at the release,
+  // fall (its stored frames then go to the host). While the sequencer gates (stop and
+  // accepted) a unit's gate closes after one idle cycle, the smallest PWR_IDLE_CYCLES:
+  // the idle rules alone keep a unit clocked while work can reach it.
+  localparam [5:0] QSC_IDLE_CYCLES = 6'd1;
+  wire       rxcb_idle;
+  wire       rxcb_qsc_hold;
+  wire [5:0] pwr_idle_thr = qsc_gate ? QSC_IDLE_CYCLES : cfg_pwr_idle_cycles;
+
   vg_clk_gate u_cg_txq (
       .clk_i    (clk_core_i),
       .en_i     (pwr_cg_en[PWR_U_TXQ]),
@@ -1197,12 +1208,16 @@ module vg_mac_top #(
       .sts_q_cells_o      (sts_rx_q_cells),
       .sts_free_cells_o   (sts_rx_free_cells),
       .evt_drop_o         (rxcb_evt_drop),
-      .sts_idle_o         (pwr_idle[PWR_U_RXCB]),
+      .qsc_hold_i         (qsc_hold),
+      .sts_qsc_hold_o     (rxcb_qsc_hold),
+      .sts_idle_o         (rxcb_idle),
       .stat_rxq_valid_o   (stat_rxq_valid),
       .stat_rxq_cls_o     (stat_rxq_cls),
       .stat_rxq_len_o     (stat_rxq_len),
       .stat_rxq_reason_o  (stat_rxq_reason)
   );
+
+  assign pwr_idle[PWR_U_RXCB] = rxcb_idle & (rxcb_qsc_hold == qsc_hold);
 
   // ===================================================================================
   // Registers and interrupt
@@ -1713,7 +1728,7 @@ module vg_mac_top #(
       .clk_core_i       (clk_core_i),
       .rst_core_ni      (rst_core_n),
       .cfg_gate_en_i    (cfg_pwr_gate_en),
-      .cfg_idle_cycles_i(cfg_pwr_idle_cycles),
+      .cfg_idle_cycles_i(pwr_idle_thr),
       .cfg_force_on_i   (cfg_pwr_force_on),
       .qsc_gate_i       (qsc_gate),
       .idle_i           (pwr_idle),

@@ -108,16 +108,19 @@ bind vg_rxcb_rd vg_rxcb_rd_chk #(
     .FW_W   (FW_W),
     .FIFO_LW(FIFO_LW)
 ) u_vg_rxcb_rd_chk (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .pop        (pop),
-    .pick_q     (pick_q),
-    .pick_d     (pick_d),
-    .cmt_low    (cmt_low),
-    .fifo_wr    (fifo_wr),
-    .rd_eof_i   (rd_eof_i),
-    .wr_q       (wr_q),
-    .infl_q     (infl_q),
-    .req_words_q(req_words_q),
-    .lvl_q      (lvl_q)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .hold_i        (hold_i),
+    .sts_quiet_o   (sts_quiet_o),
+    .rd_req_valid_o(rd_req_valid_o),
+    .pop           (pop),
+    .pick_q        (pick_q),
+    .pick_d        (pick_d),
+    .cmt_low       (cmt_low),
+    .fifo_wr       (fifo_wr),
+    .rd_eof_i      (rd_eof_i),
+    .wr_q          (wr_q),
+    .infl_q        (infl_q),
+    .req_words_q   (req_words_q),
+    .lvl_q         (lvl_q)
 );

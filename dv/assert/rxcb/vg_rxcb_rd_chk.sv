@@ -2,7 +2,9 @@
 // The count of words committed toward the host: a word is written to the host FIFO only
 // while it is counted; when the one frame in flight ends, exactly its eof word is left;
 // every popped frame has 1..512 words. A pop happens only two cycles after a pick that saw
-// at most CMT_MAX committed words. All state is known.
+// at most CMT_MAX committed words. Under the quiesce hold no new pop request rises once the
+// hold has been seen for a cycle; quiet means no pick, request or word in flight. All state
+// is known.
 module vg_rxcb_rd_chk #(
     parameter int CW      = 12,
     parameter int FW_W    = 10,
@@ -10,6 +12,9 @@ module vg_rxcb_rd_chk #(
 ) (
     input logic               clk_i,
     input logic               rst_ni,
+    input logic               hold_i,
+    input logic               sts_quiet_o,
+    input logic               rd_req_valid_o,
     input logic               pop,
     input logic               pick_q,
     input logic               pick_d,
@@ -28,6 +33,17 @@ module vg_rxcb_rd_chk #(
     if (!rst_ni) frames_q <= 0;
     else frames_q <= frames_q + (pop ? 1 : 0) - ((fifo_wr && rd_eof_i) ? 1 : 0);
   end
+
+  a_hold_no_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_i && $past(
+      hold_i
+  ) && !rd_req_valid_o |=> !rd_req_valid_o)
+  else $error("vg_rxcb_rd_chk: pop request under the quiesce hold");
+
+  a_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sts_quiet_o |-> !rd_req_valid_o && !fifo_wr && frames_q == 0)
+  else $error("vg_rxcb_rd_chk: quiet with a request or a frame in flight");
 
   a_wr_counted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_q |-> infl_q != '0)
