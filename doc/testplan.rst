@@ -598,12 +598,18 @@ top_gw10_len_check             gateway 10G   Length/Type equal, above and below 
                                              1 (dropped); counters
 top_gw10_pwr_quiesce_traffic   gateway 10G,  deny with QUIESCE_EN 0 (reason 1); six
 top_gw25_pwr_quiesce_traffic   25G, sensor   requests at random cycles with back-to-back
-top_sp10_pwr_quiesce_traffic   10G           long frames both ways: accept within one
-                                             maximum frame time plus 100 core cycles
-                                             (the specification's target, worst printed),
-                                             QUIESCED and every unit gated, no host beat
-                                             and no line frame while quiesced, nothing
-                                             lost after the release; counters
+top_sp10_pwr_quiesce_traffic   10G           long frames both ways, QSC_DRAIN 0: accept
+                                             within one maximum frame time plus 100 core
+                                             cycles (the specification's target; worst
+                                             and mean printed), received frames kept in
+                                             the RX buffer (rounds counted); then two
+                                             with QSC_DRAIN 1: accepted with the RX
+                                             buffer empty (worst and mean printed); in
+                                             every round QUIESCED and every unit gated,
+                                             no host beat and no line frame while
+                                             quiesced, nothing lost, damaged or
+                                             reordered in either direction after the
+                                             release; counters
 top_gw10_pwr_quiesce_pfc       gateway 10G   a PFC pause holding queued frames: drain
                                (+far)        mode denied with reason 2; keep mode
                                              accepted (or reason 3); the request racing
@@ -1513,13 +1519,22 @@ Measured (seeds of ``dv/tests/top/top.mk``):
   and 57 for the other units; last host RX beat to every gate closed worst 71.
 * ``make test-pwr_ctl``: 57 core cycles at ``PWR_IDLE_CYCLES`` 56 for every unit, the
   controller alone.
-* ``make test-top_gw25_quiesce_time``: request to accept worst 221, mean 122.0 core cycles
+* ``make test-top_gw25_quiesce_time``: request to accept worst 153, mean 95.2 core cycles
   over 12 trials; target one maximum frame time (1518 octets, preamble and gap: 193
   cycles) plus 100 = 293.
+* ``make test-top_gw10_pwr_quiesce_traffic test-top_gw25_pwr_quiesce_traffic
+  test-top_sp10_pwr_quiesce_traffic`` (back-to-back long frames in both directions,
+  SerDes loopback, six requests with ``QSC_DRAIN`` 0 and two with 1 per run): with
+  ``QSC_DRAIN`` 0 worst 258, 213 and 260, mean 163.8, 160.3 and 187.2 core cycles
+  (target 293), received frames kept in the RX buffer at 6, 5 and 6 of the 6 accepts;
+  with ``QSC_DRAIN`` 1 (no target) worst 7567, 5025 and 646. The same tests on two more
+  seeds each (1418 and 2418, 1419 and 2419, 1420 and 2420; run by hand, not in the
+  suite): worst 283 and 263 (10G), 223 and 154 (25G), 243 and 252 (sensor-port); every
+  run passed.
 
 Quiesce racing with a PFC pause, with traffic in both directions and with a wake event is
 run by the top_*_pwr_quiesce_* tests (flow control, statistics and power section). Not
-covered: quiesce with ``QSC_DRAIN`` 1 at the top level, the APB time-out at the top level
+covered: the APB time-out at the top level
 (the core clock never stops in the top-level bench), and gating with a running 802.1Qbv schedule or shapers (the selector
 then stays clocked by its idle rule). The RX wake margin (RX MAC clocked 13 or more
 cycles before the frame leaves the rate adapter) is derived on the unit page, not

@@ -348,40 +348,69 @@ idle, stop, accepted, denied, release.
   starts.
 * Stop: the queue manager closes its host port after the TLAST beat of the frame in
   progress (``s_axis_tx_tready_o`` low; at once between frames) in the host domain; with
-  the hold it stops popping and shows every queue empty to the selector, so the frames
-  queued stay in the buffer and the frame on an engine finishes; without the hold it
-  sends every queued frame. It reports ``sts_qsc_stopped_o`` once its host port is
-  closed with the host FIFO drained (by the writer's level), the writer at a frame
-  boundary, the engines empty and the buffer empty or the hold settled. With the gating
-  forced on, every unit is gated as it goes idle (``PWR_FORCE_ON`` still holds a unit
-  open). Accept when the stop is reported and every gate is closed. Deny, with
-  ``QSC_DRAIN`` set, when a class paused by a received PAUSE or PFC frame holds queued
-  frames (reason 2: ``paused_i`` at the top level is the OR of paused classes with a
-  non-empty queue), or when ``PWR_QSC_LIMIT`` core cycles pass
-  first (reason 3: a host stalled inside a frame, a frame held by the schedule or a
-  pause, a continuous RX stream, a host that does not take its received frames). A
-  request that falls here ends the sequence without an answer.
+  the hold it stops popping, shows every queue empty to the selector and starts no frame
+  on either engine (a frame popped in the cycles before the hold waits at its buffer
+  output), so the frames queued stay in the buffer and only a frame already started
+  finishes; without the hold it sends every queued frame. A host frame starts into the
+  buffer only while its class has room for one maximum frame, so a frame once taken never
+  waits for a cell; while the host's frame in progress waits at its first beat for that
+  room (a full buffer), the hold lets the engines pop and send, since only frames that
+  leave free cells for it. The queue manager reports ``sts_qsc_stopped_o`` once its host
+  port is closed with the host FIFO drained (by the writer's level), the writer at a frame
+  boundary, the engines empty (or holding a popped frame) and the buffer empty or the
+  hold settled. The classifier takes the same hold (``qsc_hold_i`` of ``vg_rxcb_top``,
+  registered there): its reader picks no new frame for the host, a pop already requested
+  finishes, and it is idle with frames stored once nothing is in flight toward the host;
+  a received frame in progress (and a preemptable frame in reassembly) is finished into
+  the buffer and kept. The top level counts the classifier as busy while its copy of the
+  hold (``sts_qsc_hold_o``) differs from the sequencer's, so that it is clocked to see the
+  hold change. While the sequencer gates (stop and accepted) the clock-gate controller
+  closes a gate after one idle cycle, the smallest ``PWR_IDLE_CYCLES``, whatever the
+  register: the idle rules alone keep a unit clocked while work can reach it. Every unit
+  is gated as it goes idle (``PWR_FORCE_ON`` still holds a unit open). Accept when the
+  stop is reported and every gate is closed. Deny, with ``QSC_DRAIN`` set, when a class
+  paused by a received PAUSE or PFC frame holds queued frames (reason 2: ``paused_i`` at
+  the top level is the OR of paused classes with a non-empty queue), or when
+  ``PWR_QSC_LIMIT`` core cycles pass first (reason 3: a host stalled inside a frame, a
+  frame held by the schedule or a pause, a continuous RX stream, a host that does not
+  take its received frames: with ``QSC_DRAIN`` clear only the one already started to
+  it). A request that falls here ends the sequence without an answer.
 * Accepted: ``pwr_quiesce_accept_o`` (host domain, ``vg_sync_bit``) holds until the
-  request falls; the stop holds. RX activity (a rising edge of the wake level) or a
-  register write raises ``pwr_wake_o`` until the request falls. Wake sources open the
-  gates as at any time, so a received frame is received and a register access completes;
-  the gates close again as the units go idle.
+  request falls; the stop and the hold hold. RX activity (a rising edge of the wake level)
+  or a register write raises ``pwr_wake_o`` until the request falls. Wake sources open the
+  gates as at any time, so a received frame is received (and, with the hold, stored and
+  kept) and a register access completes; the gates close again as the units go idle.
 * Denied: ``pwr_quiesce_deny_o`` holds until the request falls; the stop is released at
   the deny, so the block resumes at once.
-* Release (the request fell): the stop is released; the next sequence starts only after
-  the queue manager's stop report has fallen.
+* Release (the request fell): the stop and the hold are released; the classifier is
+  clocked by its hold difference and sends the frames it kept to the host in their
+  order, the queue manager the frames kept in its buffer (and a popped frame held at an
+  engine first); the next sequence starts only after the queue manager's stop report has
+  fallen.
 
 ``PWR_STATUS``: ``QUIESCED`` (accepted), ``QSC_BUSY`` (stop state), ``DENY_REASON`` (0 after
 an accept, the reason after a deny). ``IRQ_CAUSE.QUIESCE`` is set at every accept or deny,
 ``IRQ_CAUSE.WAKE`` when ``pwr_wake_o`` rises.
 
-Request to accept (25G clocks, ``QSC_DRAIN`` clear): 2 to 3 core cycles of request
-synchronizer; 2 to 3 host cycles of stop synchronizer; the host's frame in progress; the
-host FIFO drain and its level's return (about 4 host cycles) and the stop report's
-synchronizer (2 to 3 core cycles); in parallel, the frame on the line (at most one
-maximum frame time) through the MAC merge and framer; then ``PWR_IDLE_CYCLES`` plus 3 of
-idle counting, the accept register and its host synchronizer. Measured by
-``make test-top_gw25_quiesce_time`` (see "Verification status").
+Request to accept (``QSC_DRAIN`` clear): 2 to 3 core cycles of request synchronizer;
+2 to 3 host cycles of stop synchronizer; the host's frame in progress (taken at the host
+rate, since it started with room for a whole frame, or, in a full buffer, after the
+frames that leave free room for it); the host FIFO drain and its level's return (about 4
+host cycles) and the stop report's synchronizer (2 to 3 core cycles); in parallel, the
+frame on the line (at most one maximum frame time) through the MAC merge and framer, and
+on the receive side the frame in progress through the PCS loop, the RX MAC and the
+classifier into the buffer, with the RX MAC's and the classifier's quiet times (10 and
+12 cycles); then one idle cycle per gate, the statistics unit's after every other unit,
+the accept register and its host synchronizer. Where the cycles went before the
+classifier kept received frames (``top_gw25_pwr_quiesce_traffic``, seed 419, first
+request, 361 cycles): the host's frame in progress ended 139 cycles after the request
+and the stop was reported at 149; the received frame in progress left the RX MAC at 168;
+its drain to the host took until 328 (the host bus at 25G takes a 1500-octet frame in
+about 150 core cycles); the classifier was idle at 341 and the gates closed 17 cycles
+later (``PWR_IDLE_CYCLES`` 16). At 10G the time limit denied 2 of 6 requests: a host
+frame stalled in its middle for a cell that no frame under the hold could free.
+Measured now by ``make test-top_gw25_quiesce_time`` and the top_*_pwr_quiesce_traffic
+tests (see "Verification status").
 
 APB time-out
 ============
@@ -450,11 +479,14 @@ Power and control (test plan, "Power and control"): the unit tests ``pwr_ctl``,
 top-level tests ``top_gw25_idle_gate``, ``top_sp10_idle_gate`` and
 ``top_gw25_quiesce_time`` pass. Measured: idle-to-gated worst 64 core cycles (RX MAC at
 ``PWR_IDLE_CYCLES`` 56), 57 for the other units (``make test-top_gw25_idle_gate``; target
-64); quiesce request to accept worst 221 core cycles against 293 (one 1518-octet frame
-time plus 100; ``make test-top_gw25_quiesce_time``). The suite's other top-level tests
-run with gating off (the reset of ``PWR_CTRL.GATE_EN``): no test runs the whole suite with
-gating forced on. Not run at the top level: the quiesce sequence with ``QSC_DRAIN`` set,
-the APB time-out, gating with a running schedule.
+64); quiesce request to accept worst 153 core cycles against 293 (one 1518-octet frame
+time plus 100; ``make test-top_gw25_quiesce_time``), and with back-to-back traffic in
+both directions worst 258 (10G), 213 (25G) and 260 (sensor-port), with received frames
+kept (``make test-top_gw10_pwr_quiesce_traffic test-top_gw25_pwr_quiesce_traffic
+test-top_sp10_pwr_quiesce_traffic``, which also run ``QSC_DRAIN`` set; the test plan
+gives the figures of two more seeds). The suite's other top-level tests run with gating
+off (the reset of ``PWR_CTRL.GATE_EN``): no test runs the whole suite with gating forced
+on. Not run at the top level: the APB time-out, gating with a running schedule.
 
 Known weaknesses
 =========* The statistics unit is gated like the MAC units; the rate adapter's idle-column events

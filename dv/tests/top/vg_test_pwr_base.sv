@@ -9,6 +9,7 @@
 class vg_test_pwr_base extends vg_test_fc_base;
   longint max_accept_cycles;
   longint accept_worst = 0;
+  longint accept_sum = 0;  // over the accepts that count toward the target
   int unsigned accepts = 0, denies = 0;
   int unsigned hs_errors = 0;
   bit hs_accept_seen = 0, hs_deny_seen = 0;
