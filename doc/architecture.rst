@@ -700,12 +700,14 @@ New ports of ``vg_txq_top``:
   - 4; longer frames are discarded and counted as length drops),
   ``cfg_q_quota_i[NC*16-1:0]``, ``cfg_q_reserve_i[NC*16-1:0]`` (cells),
   ``cfg_admit_drop_i[NC-1:0]`` (1 = a frame whose class has no room for one maximum frame
-  at its first beat is discarded whole and counted; 0 = it waits at its first beat for
-  room, holding the host port, so that no frame stalls once taken: a cut-through frame
-  once open, and a store-and-forward frame under the quiesce hold, when no cell is freed;
-  the cell back-pressure still enforces quota and reserve). ``cfg_room_cells_i`` of the
-  buffer is the cells of one ``cfg_max_frame_len_i`` frame plus one (the room status may
-  lag the previous frame's last cell), at most every cell.
+  at its first beat is discarded whole and counted; 0 = it waits for room, holding the
+  host port: a cut-through frame at its first beat, so that it never stalls once open; a
+  store-and-forward frame also at its first beat while one maximum frame takes at most
+  half the buffer (so that none stalls once taken, under the quiesce hold too), else
+  where the buffer refuses a word, the cell back-pressure that also enforces quota and
+  reserve). ``cfg_room_cells_i`` of the buffer is the cells of
+  one ``cfg_max_frame_len_i`` frame plus one (the room status may lag the previous frame's
+  last cell), at most every cell.
 * ``s_axis_tx_class_ready_o[NC-1:0]`` (host domain, through ``vg_sync_bit``): class ``c``
   has room for one maximum frame. Quasi-static; a host avoids sending into a full class.
 * ``q_head_len_o`` of an open cut-through head frame is its class's maximum SDU.
@@ -1431,8 +1433,9 @@ this section was corrected where the first text could not hold, as noted.
   queued are kept in the buffer (``PWR_CTRL.QSC_DRAIN`` = 0, reset: ``qsc_hold_o``, the
   queue manager pops no frame, shows every queue empty to the selector and starts no
   frame on an engine, so a frame popped just before the hold waits at its buffer output
-  until the release; while the host's frame in progress waits at its first beat for room
-  in a full buffer, the hold lets frames leave, which alone free cells for it) or sent
+  until the release; while the host's frame in progress waits for room in a full buffer,
+  at its first beat or for a cell, the hold lets frames leave, which alone free cells for
+  it) or sent
   first (1); the frame on the line and a preemptable frame in reassembly on receive
   finish; every unit is gated as it goes idle (``qsc_gate_o`` gates whatever ``GATE_EN``,
   and while it is high a gate closes after one idle cycle, the smallest

@@ -352,10 +352,13 @@ idle, stop, accepted, denied, release.
   on either engine (a frame popped in the cycles before the hold waits at its buffer
   output), so the frames queued stay in the buffer and only a frame already started
   finishes; without the hold it sends every queued frame. A host frame starts into the
-  buffer only while its class has room for one maximum frame, so a frame once taken never
-  waits for a cell; while the host's frame in progress waits at its first beat for that
-  room (a full buffer), the hold lets the engines pop and send, since only frames that
-  leave free cells for it. The queue manager reports ``sts_qsc_stopped_o`` once its host
+  buffer only with room for a maximum frame while that is at most half the buffer, so
+  it never waits for a cell once taken. While the host's frame in progress waits for room
+  in a full buffer (at its first beat, or, with a larger maximum frame, for a cell: its
+  word refused in two cycles in a row), the hold is lifted and the engines pop and send,
+  since only frames that leave free cells for it; otherwise that frame could never end
+  and the host port never close. The queue manager
+  reports ``sts_qsc_stopped_o`` once its host
   port is closed with the host FIFO drained (by the writer's level), the writer at a frame
   boundary, the engines empty (or holding a popped frame) and the buffer empty or the
   hold settled. The classifier takes the same hold (``qsc_hold_i`` of ``vg_rxcb_top``,
@@ -394,8 +397,8 @@ an accept, the reason after a deny). ``IRQ_CAUSE.QUIESCE`` is set at every accep
 
 Request to accept (``QSC_DRAIN`` clear): 2 to 3 core cycles of request synchronizer;
 2 to 3 host cycles of stop synchronizer; the host's frame in progress (taken at the host
-rate, since it started with room for a whole frame, or, in a full buffer, after the
-frames that leave free room for it); the host FIFO drain and its level's return (about 4
+rate, or, in a full buffer, as the frames that leave free cells for it); the host FIFO
+drain and its level's return (about 4
 host cycles) and the stop report's synchronizer (2 to 3 core cycles); in parallel, the
 frame on the line (at most one maximum frame time) through the MAC merge and framer, and
 on the receive side the frame in progress through the PCS loop, the RX MAC and the

@@ -100,14 +100,18 @@ beat, if its class has no room:
 * with ``cfg_admit_drop_i`` set for the class, the frame is discarded whole: no word of
   it reaches the buffer (so nothing waits for a cell), its beats are consumed up to
   TLAST, and its discard record (``stat_txq_*``, reason 3) and ``evt_drop_o`` mark it;
-* else the frame waits at its first beat until its class has room, holding the host
-  port, so that a frame once taken never stalls for lack of cells: an opened cut-through
-  frame could otherwise run dry on the line, and under the quiesce hold (no frame popped,
-  so no cell freed) a store-and-forward frame stalled in its middle could never end and
-  the host port would never reach the frame boundary at which it closes. The cell
-  back-pressure of the buffer still enforces the quota and the reserves word by word. The
-  cost: a class whose maximum frame needs most of the buffer (the 9216-byte maximum in
-  the 4 KB sensor-port buffer) admits one frame at a time.
+* else a cut-through frame waits at its first beat until its class has room, holding the
+  host port, so that an opened frame never stalls for lack of cells; so does a
+  store-and-forward frame while one maximum frame (``cfg_room_cells_i``) takes at most
+  half the buffer (``sof_room_q``, registered from the room size), so that a frame once
+  taken never waits for a cell: under the quiesce hold no frame is popped, so no cell is
+  freed, and a frame stalled in its middle would keep the host port from its frame
+  boundary. The buffer then still holds at least one maximum frame for the line, so the
+  wait costs no throughput. With a larger maximum frame a store-and-forward frame goes on
+  and waits wherever the buffer refuses a word (the cell back-pressure of the buffer,
+  which also enforces the quota and the reserves), as before admission existed: holding
+  every frame for a maximum frame of room would serialize frames (a 9216-byte maximum in
+  the 4 KB sensor-port buffer allows one frame at a time).
 
 ``sts_class_room_o`` is ``q_room`` registered; ``s_axis_tx_class_ready_o`` is the same bit
 through ``vg_sync_bit`` (two host flops). A host that sends only into classes whose bit is
@@ -199,6 +203,17 @@ The host must keep a cut-through frame's beats coming at least at the line rate 
 frame has opened: at 25G the host bus carries 4 bytes per ns against the line's 3.125, so
 a host without TVALID gaps never runs dry; ``cfg_ct_start_i`` words of head start absorb
 short gaps (one 32-byte word is 10.24 ns of line time at 25G).
+
+Quiesce (power and control unit page, "Quiesce sequencer"): ``qsc_stop_i`` closes the host
+port after the TLAST beat of the frame in progress. ``qsc_hold_i``, registered, blocks
+pops, shows every queue empty to the selector and keeps each engine from loading the
+first beat of a frame (``hold_i`` of ``vg_txq_eng``), so that a frame popped in the cycles
+before the hold waits at its buffer output and no frame starts on the line; a frame whose
+first beat has left finishes. The registered hold is lifted while the writer reports a
+host frame waiting for room (``sts_room_wait_o``: a first beat held for room, or a word
+the buffer refused in two cycles in a row): with the buffer full only frames sent on
+the line free cells for it, and the host port closes only after its TLAST. An engine
+holding a popped frame counts as idle.
 
 Latency (core cycles)
 =====================
@@ -301,9 +316,9 @@ buffer's admission checkers bound.
   frame's TLAST (the writer has closed the frame, which is still on the line: it must leave
   intact, no count) or before its last beat (the line runs dry before the close: /E/, a
   bad FCS and one count in ``TXQ_CT_ERR``).
-* A class whose maximum frame needs the whole buffer (the 9216-byte maximum in the 4 KB
-  sensor-port buffer) admits one frame at a time, since every frame waits at its first
-  beat for room for a maximum frame (with admission holding).
+* With cut-through on, a class whose maximum frame needs the whole buffer (the 9216-byte
+  maximum in the 4 KB sensor-port buffer) admits one frame at a time, since every frame
+  of a cut-through class waits at its first beat for room for a maximum frame.
 * Sensor-port configuration: the writer takes one 64-bit beat per core cycle, exactly the
   line rate at 10G, so an opened frame has only its ``cfg_ct_start_i`` words, the pipeline
   and what the host FIFO holds as head start: a host TVALID gap longer than that ends the

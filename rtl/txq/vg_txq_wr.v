@@ -16,8 +16,8 @@
 // Latency: a word leaves in the cycle after its last beat is taken; it waits in the
 // output register until the buffer takes it.
 // Handshake: in_ready_o = output register empty or being emptied, and not the first beat
-// of a frame held for room (class without room, cfg_admit_drop_i clear), nor a first beat
-// while ts_disc_ready_i is low; never depends on in_valid_i.
+// of a frame held for room (class without room, cfg_admit_drop_i clear; cut-through, or
+// any with cfg_sof_room_i), nor a first beat while ts_disc_ready_i is low.
 // Reset: asynchronous, active low; no frame in progress, counters zero.
 // Parameters: HOST_DATA_W 64 or 128, NUM_CLASSES 2..8, DESC_W 27.
 module vg_txq_wr #(
@@ -41,6 +41,9 @@ module vg_txq_wr #(
     input  wire [   NUM_CLASSES-1:0] cfg_preempt_map_i,
     input  wire [               3:0] cfg_ct_start_i,
     input  wire [   NUM_CLASSES-1:0] cfg_admit_drop_i,
+    // a maximum frame takes at most half the buffer: every frame waits at its first beat
+    // for room (else only a cut-through frame does)
+    input  wire                      cfg_sof_room_i,
     input  wire [NUM_CLASSES*15-1:0] lim_i,
     // room of each class for one maximum frame, from the buffer
     input  wire [   NUM_CLASSES-1:0] q_room_i,
@@ -65,8 +68,9 @@ module vg_txq_wr #(
     output wire                      stat_txq_valid_o,
     output wire [               2:0] stat_txq_cls_o,
     output wire [               2:0] stat_txq_reason_o,
-    // power control: idle at a frame boundary with no word in the output register; a first
-    // beat waiting for room (only frames sent on the line can make room for it)
+    // power control: idle at a frame boundary with no word in the output register; a host
+    // frame waiting for room (a first beat held, or a word the buffer refused in two
+    // cycles in a row: only frames sent on the line can free cells for it)
     output wire                      sts_idle_o,
     output wire                      sts_room_wait_o
 );
@@ -143,14 +147,16 @@ module vg_txq_wr #(
   // Class of the first beat, as an index that stays inside the per-class vectors.
   wire    [     CIW-1:0] cidx = dest_ok ? in_dest_i[CIW-1:0] : {CIW{1'b0}};
   wire    [      LW-1:0] cls_lim = lim_i[LW*cidx+:LW];
-  // Admission at the first beat, for a class without room for one maximum frame: with
-  // cfg_admit_drop_i the frame is discarded whole (nothing of it reaches the buffer); else
-  // it waits here until its class has room, so that a frame once started never waits for
-  // a cell: a cut-through frame must not stall once open, and a quiesce hold (no frame
-  // popped, so no cell freed) must not stop a host frame in its middle.
+  // Admission at the first beat, for a class without room: with cfg_admit_drop_i the frame
+  // is discarded whole (nothing of it reaches the buffer); else a cut-through frame waits
+  // here until its class has room (it must not stall once open), and so does a
+  // store-and-forward frame while cfg_sof_room_i (so that a frame once taken never waits
+  // for a cell: under the quiesce hold no cell is freed); otherwise it goes on and waits
+  // wherever the buffer refuses a word (cell back-pressure: holding every frame for a
+  // maximum frame of room would serialize frames when that is most of the buffer).
   wire                   ct_cls = cfg_ct_en_i[cidx] & ~cfg_preempt_map_i[cidx];
   wire                   no_room = first_q & dest_ok & ~q_room_i[cidx];
-  wire                   hold = no_room & ~cfg_admit_drop_i[cidx];
+  wire                   hold = no_room & ~cfg_admit_drop_i[cidx] & (ct_cls | cfg_sof_room_i);
   wire                   quota_bad = no_room & cfg_admit_drop_i[cidx];
 
   // Bytes of this beat: KW before TLAST, the count of set TKEEP bits on TLAST.
@@ -283,6 +289,7 @@ module vg_txq_wr #(
   // Discard event and statistics record: one per discarded frame, at its TLAST beat
   // ---------------------------------------------------------------------------------------
   reg        evt_q;
+  reg        refused_q;  // the output word was not taken in the last cycle
   wire       drop_end = beat & in_last_i & drop_beat;
   // discard record: the reason in the statistics unit's encoding (vg_stat_pkg.vh)
   reg  [2:0] stat_reason_d;
@@ -332,6 +339,7 @@ module vg_txq_wr #(
       wn_q       <= {WNW{1'b0}};
       wo_valid_q <= 1'b0;
       evt_q      <= 1'b0;
+      refused_q  <= 1'b0;
       ts_disc_q  <= 1'b0;
     end else begin
       start_m1_q <= start_m1_d;
@@ -347,6 +355,7 @@ module vg_txq_wr #(
       wn_q       <= wn_d;
       wo_valid_q <= wo_valid_d;
       evt_q      <= drop_end;
+      refused_q  <= wo_valid_q & ~wr_ready_i;
       ts_disc_q  <= ts_disc;
     end
   end
@@ -417,7 +426,7 @@ module vg_txq_wr #(
   assign wr_desc_o       = wo_desc_q;
   assign evt_drop_o      = evt_q;
   assign sts_idle_o      = first_q & ~wo_valid_q & ~evt_q;
-  assign sts_room_wait_o = in_valid_i & hold;
+  assign sts_room_wait_o = (in_valid_i & hold) | (wo_valid_q & ~wr_ready_i & refused_q);
 
 endmodule
 `resetall
