@@ -702,10 +702,8 @@ New ports of ``vg_txq_top``:
   ``cfg_admit_drop_i[NC-1:0]`` (1 = a frame whose class has no room for one maximum frame
   at its first beat is discarded whole and counted; 0 = it waits for room, holding the
   host port: a cut-through frame at its first beat, so that it never stalls once open; a
-  store-and-forward frame also at its first beat while one maximum frame takes at most
-  half the buffer (so that none stalls once taken, under the quiesce hold too), else
-  where the buffer refuses a word, the cell back-pressure that also enforces quota and
-  reserve). ``cfg_room_cells_i`` of the buffer is the cells of
+  store-and-forward frame where the buffer refuses a word, the cell back-pressure that
+  also enforces quota and reserve). ``cfg_room_cells_i`` of the buffer is the cells of
   one ``cfg_max_frame_len_i`` frame plus one (the room status may lag the previous frame's
   last cell), at most every cell.
 * ``s_axis_tx_class_ready_o[NC-1:0]`` (host domain, through ``vg_sync_bit``): class ``c``

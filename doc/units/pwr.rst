@@ -351,11 +351,10 @@ idle, stop, accepted, denied, release.
   the hold it stops popping, shows every queue empty to the selector and starts no frame
   on either engine (a frame popped in the cycles before the hold waits at its buffer
   output), so the frames queued stay in the buffer and only a frame already started
-  finishes; without the hold it sends every queued frame. A host frame starts into the
-  buffer only with room for a maximum frame while that is at most half the buffer, so
-  it never waits for a cell once taken. While the host's frame in progress waits for room
-  in a full buffer (at its first beat, or, with a larger maximum frame, for a cell: its
-  word refused in two cycles in a row), the hold is lifted and the engines pop and send,
+  finishes; without the hold it sends every queued frame. While the host's frame in
+  progress waits for room in a full buffer (a cut-through frame at its first beat, a
+  store-and-forward frame for a cell: its word refused in two cycles in a row), the hold
+  is lifted and the engines pop and send,
   since only frames that leave free cells for it; otherwise that frame could never end
   and the host port never close. The queue manager
   reports ``sts_qsc_stopped_o`` once its host
@@ -484,10 +483,13 @@ top-level tests ``top_gw25_idle_gate``, ``top_sp10_idle_gate`` and
 ``PWR_IDLE_CYCLES`` 56), 57 for the other units (``make test-top_gw25_idle_gate``; target
 64); quiesce request to accept worst 153 core cycles against 293 (one 1518-octet frame
 time plus 100; ``make test-top_gw25_quiesce_time``), and with back-to-back traffic in
-both directions worst 258 (10G), 213 (25G) and 260 (sensor-port), with received frames
-kept (``make test-top_gw10_pwr_quiesce_traffic test-top_gw25_pwr_quiesce_traffic
-test-top_sp10_pwr_quiesce_traffic``, which also run ``QSC_DRAIN`` set; the test plan
-gives the figures of two more seeds). The suite's other top-level tests run with gating
+both directions, received frames kept, worst 213 at 25G and 260 on the sensor-port
+(``make test-top_gw25_pwr_quiesce_traffic test-top_sp10_pwr_quiesce_traffic``, which
+also run ``QSC_DRAIN`` set). ``top_gw10_pwr_quiesce_traffic`` fails with a worst of 382:
+at 10G the gateway's host bus fills the TX buffer, and the host's frame in progress
+then waits for cells that only the frames sent on the line free (the hold is lifted for
+them), so more than one frame leaves after the request. The test plan gives the figures
+of two more seeds. The suite's other top-level tests run with gating
 off (the reset of ``PWR_CTRL.GATE_EN``): no test runs the whole suite with gating forced
 on. Not run at the top level: the APB time-out, gating with a running schedule.
 

@@ -101,17 +101,12 @@ beat, if its class has no room:
   it reaches the buffer (so nothing waits for a cell), its beats are consumed up to
   TLAST, and its discard record (``stat_txq_*``, reason 3) and ``evt_drop_o`` mark it;
 * else a cut-through frame waits at its first beat until its class has room, holding the
-  host port, so that an opened frame never stalls for lack of cells; so does a
-  store-and-forward frame while one maximum frame (``cfg_room_cells_i``) takes at most
-  half the buffer (``sof_room_q``, registered from the room size), so that a frame once
-  taken never waits for a cell: under the quiesce hold no frame is popped, so no cell is
-  freed, and a frame stalled in its middle would keep the host port from its frame
-  boundary. The buffer then still holds at least one maximum frame for the line, so the
-  wait costs no throughput. With a larger maximum frame a store-and-forward frame goes on
-  and waits wherever the buffer refuses a word (the cell back-pressure of the buffer,
-  which also enforces the quota and the reserves), as before admission existed: holding
-  every frame for a maximum frame of room would serialize frames (a 9216-byte maximum in
-  the 4 KB sensor-port buffer allows one frame at a time).
+  host port, so that an opened frame never stalls for lack of cells; a store-and-forward
+  frame goes on and waits wherever the buffer refuses a word (the cell back-pressure of
+  the buffer, which also enforces the quota and the reserves), as before admission
+  existed. Holding every store-and-forward frame for a whole maximum frame of room would
+  serialize frames whenever the maximum frame is close to the buffer size (a 9216-byte
+  maximum in the 4 KB sensor-port buffer allows one frame at a time).
 
 ``sts_class_room_o`` is ``q_room`` registered; ``s_axis_tx_class_ready_o`` is the same bit
 through ``vg_sync_bit`` (two host flops). A host that sends only into classes whose bit is
@@ -210,8 +205,8 @@ pops, shows every queue empty to the selector and keeps each engine from loading
 first beat of a frame (``hold_i`` of ``vg_txq_eng``), so that a frame popped in the cycles
 before the hold waits at its buffer output and no frame starts on the line; a frame whose
 first beat has left finishes. The registered hold is lifted while the writer reports a
-host frame waiting for room (``sts_room_wait_o``: a first beat held for room, or a word
-the buffer refused in two cycles in a row): with the buffer full only frames sent on
+host frame waiting for room (``sts_room_wait_o``: a cut-through first beat held for room,
+or a word the buffer refused in two cycles in a row): with the buffer full only frames sent on
 the line free cells for it, and the host port closes only after its TLAST. An engine
 holding a popped frame counts as idle.
 

@@ -268,20 +268,6 @@ module vg_txq_top #(
       .reserve_o          (reserve)
   );
 
-  // A maximum frame takes at most half the buffer: every host frame then waits at its first
-  // beat for room for one (the buffer still holds a maximum frame for the line), so that
-  // a frame once taken never waits for a cell (quasi-static, from MAX_FRAME_LEN).
-  localparam integer HALF_CELLS = BUF_BYTES / CELL_BYTES / 2;
-  reg sof_room_q;
-
-  always @(posedge clk_core_i or negedge rst_core_ni) begin : p_sof_room_q
-    if (!rst_core_ni) begin
-      sof_room_q <= 1'b0;
-    end else begin
-      sof_room_q <= (room_cells <= HALF_CELLS[15:0]);
-    end
-  end
-
   // ---------------------------------------------------------------------------------------
   // Frame checks, admission and packing
   // ---------------------------------------------------------------------------------------
@@ -318,7 +304,6 @@ module vg_txq_top #(
       .cfg_preempt_map_i(cfg_preempt_map_i),
       .cfg_ct_start_i   (cfg_ct_start_i),
       .cfg_admit_drop_i (cfg_admit_drop_i),
-      .cfg_sof_room_i   (sof_room_q),
       .lim_i            (lim),
       .q_room_i         (q_room),
       .wr_valid_o       (wr_valid),
@@ -624,11 +609,10 @@ module vg_txq_top #(
   // and no frame started by an engine (a popped one waits at the buffer output), except
   // while a host frame waits for room (at its first beat or for a cell): the host port
   // closes only after that frame's TLAST, and only frames sent on the line free cells for
-  // it. Idle: no host
-  // word at the FIFO output, the writer at a frame boundary, both engines empty (or holding
-  // a popped frame), no event pending, and no frame in the buffer (or the hold settled: no
-  // pop for HOLD_SETTLE cycles, longer than the selector's pipeline from q_nonempty_o to a
-  // request). Stopped: the host port closed with its FIFO drained, the same core
+  // it. Idle: no host word at the FIFO output, the writer at a frame boundary, both
+  // engines empty (or holding a popped frame), no event pending, and no frame in the buffer
+  // (or the hold settled: no pop for HOLD_SETTLE cycles, longer than the selector's
+  // pipeline from q_nonempty_o to a request). Stopped: the host port closed with its FIFO drained, the same core
   // conditions; stored frames stay only under the hold.
   // ---------------------------------------------------------------------------------------
   reg [2:0] hold_cnt_q;

@@ -16,8 +16,8 @@
 // Latency: a word leaves in the cycle after its last beat is taken; it waits in the
 // output register until the buffer takes it.
 // Handshake: in_ready_o = output register empty or being emptied, and not the first beat
-// of a frame held for room (class without room, cfg_admit_drop_i clear; cut-through, or
-// any with cfg_sof_room_i), nor a first beat while ts_disc_ready_i is low.
+// of a cut-through frame held for room (class without room, cfg_admit_drop_i clear), nor a
+// first beat while ts_disc_ready_i is low; never depends on in_valid_i.
 // Reset: asynchronous, active low; no frame in progress, counters zero.
 // Parameters: HOST_DATA_W 64 or 128, NUM_CLASSES 2..8, DESC_W 27.
 module vg_txq_wr #(
@@ -41,9 +41,6 @@ module vg_txq_wr #(
     input  wire [   NUM_CLASSES-1:0] cfg_preempt_map_i,
     input  wire [               3:0] cfg_ct_start_i,
     input  wire [   NUM_CLASSES-1:0] cfg_admit_drop_i,
-    // a maximum frame takes at most half the buffer: every frame waits at its first beat
-    // for room (else only a cut-through frame does)
-    input  wire                      cfg_sof_room_i,
     input  wire [NUM_CLASSES*15-1:0] lim_i,
     // room of each class for one maximum frame, from the buffer
     input  wire [   NUM_CLASSES-1:0] q_room_i,
@@ -149,14 +146,11 @@ module vg_txq_wr #(
   wire    [      LW-1:0] cls_lim = lim_i[LW*cidx+:LW];
   // Admission at the first beat, for a class without room: with cfg_admit_drop_i the frame
   // is discarded whole (nothing of it reaches the buffer); else a cut-through frame waits
-  // here until its class has room (it must not stall once open), and so does a
-  // store-and-forward frame while cfg_sof_room_i (so that a frame once taken never waits
-  // for a cell: under the quiesce hold no cell is freed); otherwise it goes on and waits
-  // wherever the buffer refuses a word (cell back-pressure: holding every frame for a
-  // maximum frame of room would serialize frames when that is most of the buffer).
+  // here until its class has room (it must not stall once open), and a store-and-forward
+  // frame goes on and waits wherever the buffer refuses a word (cell back-pressure).
   wire                   ct_cls = cfg_ct_en_i[cidx] & ~cfg_preempt_map_i[cidx];
   wire                   no_room = first_q & dest_ok & ~q_room_i[cidx];
-  wire                   hold = no_room & ~cfg_admit_drop_i[cidx] & (ct_cls | cfg_sof_room_i);
+  wire                   hold = no_room & ~cfg_admit_drop_i[cidx] & ct_cls;
   wire                   quota_bad = no_room & cfg_admit_drop_i[cidx];
 
   // Bytes of this beat: KW before TLAST, the count of set TKEEP bits on TLAST.

@@ -44,7 +44,6 @@ bind vg_txq_wr vg_txq_wr_chk #(
     .in_user_i        (in_user_i),
     .cfg_ct_en_i      (cfg_ct_en_i),
     .cfg_preempt_map_i(cfg_preempt_map_i),
-    .cfg_sof_room_i   (cfg_sof_room_i),
     .cfg_admit_drop_i (cfg_admit_drop_i),
     .lim_i            (lim_i),
     .q_room_i         (q_room_i),

@@ -3,9 +3,9 @@
 // port words form frames: sof on the first word, open at most once per frame and never
 // on its last word, only for a cut-through class, with the provisional descriptor (length
 // = class limit, CT set); a committed frame names a class below NUM_CLASSES and has 1 byte
-// to its class limit. Admission: the first beat of a cut-through frame (of any frame with
-// cfg_sof_room_i) whose class has no room is not taken unless the class discards on room,
-// and a first beat is held only in that case (while the output register has space). Every discarded frame gives one
+// to its class limit. Admission: the first beat of a cut-through frame whose class has no
+// room is not taken unless the class discards on room, and a first beat is held only in
+// that case (while the output register has space). Every discarded frame gives one
 // statistics record, with evt_drop_o, and its reason is one of the writer's (0..3). A first
 // beat is taken only with ts_disc_ready_i; evt_ts_disc_o comes only with evt_drop_o, for
 // a frame that requested a timestamp, with that frame's ID and class.
@@ -25,7 +25,6 @@ module vg_txq_wr_chk #(
     input logic [               8:0] in_user_i,
     input logic [   NUM_CLASSES-1:0] cfg_ct_en_i,
     input logic [   NUM_CLASSES-1:0] cfg_preempt_map_i,
-    input logic                      cfg_sof_room_i,
     input logic [   NUM_CLASSES-1:0] cfg_admit_drop_i,
     input logic [NUM_CLASSES*15-1:0] lim_i,
     input logic [   NUM_CLASSES-1:0] q_room_i,
@@ -149,16 +148,14 @@ module vg_txq_wr_chk #(
 
   a_hold_no_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      bfire && in_first_q && 4'(in_dest_i) < 4'(NUM_CLASSES) &&
-      (cfg_sof_room_i || cfg_ct_en_i[in_dest_i] && !cfg_preempt_map_i[in_dest_i]) |->
-      q_room_i[in_dest_i] || cfg_admit_drop_i[in_dest_i])
-  else $error("vg_txq_wr_chk: frame of class %0d taken without room", in_dest_i);
+      bfire && in_first_q && 4'(in_dest_i) < 4'(NUM_CLASSES) && cfg_ct_en_i[in_dest_i] &&
+      !cfg_preempt_map_i[in_dest_i] |-> q_room_i[in_dest_i] || cfg_admit_drop_i[in_dest_i])
+  else $error("vg_txq_wr_chk: cut-through frame of class %0d taken without room", in_dest_i);
 
   a_room_no_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       in_first_q && 4'(in_dest_i) < 4'(NUM_CLASSES) &&
-      (q_room_i[in_dest_i] ||
-       !cfg_sof_room_i && (!cfg_ct_en_i[in_dest_i] || cfg_preempt_map_i[in_dest_i])) &&
+      (q_room_i[in_dest_i] || !cfg_ct_en_i[in_dest_i] || cfg_preempt_map_i[in_dest_i]) &&
       (!wr_valid_o || wr_ready_i) && ts_disc_ready_i |-> in_ready_o)
   else $error("vg_txq_wr_chk: first beat of class %0d held by admission", in_dest_i);
 
