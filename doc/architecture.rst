@@ -1465,18 +1465,28 @@ this section was corrected where the first text could not hold, as noted.
   accepting host frames at the next frame boundary (``s_axis_tx_tready_o`` low after the
   TLAST beat of a frame in progress) and reports ``sts_qsc_stopped_o``; frames already
   queued are kept in the buffer (``PWR_CTRL.QSC_DRAIN`` = 0, reset: ``qsc_hold_o``, the
-  queue manager pops no frame and shows every queue empty to the selector) or sent first
-  (1); the frame on the line and a preemptable frame in reassembly on receive finish;
-  every unit is gated as it goes idle (``qsc_gate_o`` gates whatever ``GATE_EN``); when the
-  stop is reported and every gate is closed, ``pwr_quiesce_accept_o`` rises (host domain).
+  queue manager pops no frame, shows every queue empty to the selector and starts no
+  frame on an engine, so a frame popped just before the hold waits at its buffer output
+  until the release; while the host's frame in progress waits for room in a full buffer,
+  at its first beat or for a cell, the hold lets frames leave, which alone free cells for
+  it) or sent
+  first (1); the frame on the line and a preemptable frame in reassembly on receive
+  finish; every unit is gated as it goes idle (``qsc_gate_o`` gates whatever ``GATE_EN``,
+  and while it is high a gate closes after one idle cycle, the smallest
+  ``PWR_IDLE_CYCLES``, whatever the register); when the stop is reported and every gate
+  is closed, ``pwr_quiesce_accept_o`` rises (host domain).
   With ``QSC_DRAIN`` = 0 and a host that ends its frame in progress at line rate, the
   accept comes within one maximum frame time plus 100 core cycles of the request (the
   specification's target), with frames arriving on the receive side too: a received
   frame in progress (and a preemptable frame in reassembly) is finished into the RX buffer
   and kept there with ``QSC_DRAIN`` = 0 (``qsc_hold_o`` to the classifier too, which then
   starts no new frame to the host and is idle with frames stored; a frame already
-  started to the host is finished), delivered after the wake; with ``QSC_DRAIN`` = 1 the
-  RX buffer is emptied to the host first. Deny
+  started to the host is finished), delivered after the release; with ``QSC_DRAIN`` = 1 the
+  RX buffer is emptied to the host first. New ports of ``vg_rxcb_top`` (core domain):
+  ``qsc_hold_i`` and ``sts_qsc_hold_o``, its registered copy; the top level counts the
+  classifier as not idle while the two differ, so that it is clocked to see the hold rise
+  and, at the release, fall and send what it kept (frames that arrived while quiesced
+  wake the RX units as at any time and are kept too). Deny
   (``pwr_quiesce_deny_o``, reason in ``PWR_STATUS.DENY_REASON``): quiesce not enabled
   (``PWR_CTRL.QUIESCE_EN`` = 0); with ``QSC_DRAIN`` = 1, a class paused by flow control
   holds queued frames; or no accept within ``PWR_QSC_LIMIT`` core cycles

@@ -636,12 +636,18 @@ top_gw10_len_check             gateway 10G   Length/Type equal, above and below 
                                              1 (dropped); counters
 top_gw10_pwr_quiesce_traffic   gateway 10G,  deny with QUIESCE_EN 0 (reason 1); six
 top_gw25_pwr_quiesce_traffic   25G, sensor   requests at random cycles with back-to-back
-top_sp10_pwr_quiesce_traffic   10G           long frames both ways: accept within one
-                                             maximum frame time plus 100 core cycles
-                                             (the specification's target, worst printed),
-                                             QUIESCED and every unit gated, no host beat
-                                             and no line frame while quiesced, nothing
-                                             lost after the release; counters
+top_sp10_pwr_quiesce_traffic   10G           long frames both ways, QSC_DRAIN 0: accept
+                                             within one maximum frame time plus 100 core
+                                             cycles (the specification's target; worst
+                                             and mean printed), received frames kept in
+                                             the RX buffer (rounds counted); then two
+                                             with QSC_DRAIN 1: accepted with the RX
+                                             buffer empty (worst and mean printed); in
+                                             every round QUIESCED and every unit gated,
+                                             no host beat and no line frame while
+                                             quiesced, nothing lost, damaged or
+                                             reordered in either direction after the
+                                             release; counters
 top_gw10_pwr_quiesce_pfc       gateway 10G   a PFC pause holding queued frames: drain
                                (+far)        mode denied with reason 2; keep mode
                                              accepted (or reason 3); the request racing
@@ -1590,7 +1596,7 @@ Measured (seeds of ``dv/tests/top/top.mk``):
   and 57 for the other units; last host RX beat to every gate closed worst 71.
 * ``make test-pwr_ctl``: 57 core cycles at ``PWR_IDLE_CYCLES`` 56 for every unit, the
   controller alone.
-* ``make test-top_gw25_quiesce_time``: request to accept worst 221, mean 122.0 core cycles
+* ``make test-top_gw25_quiesce_time``: request to accept worst 153, mean 95.2 core cycles
   over 12 trials; target one maximum frame time (1518 octets, preamble and gap: 193
   cycles) plus 100 = 293.
 * ``make test-top_gw25_tas_gate`` (``make test-top_sp10_tas_gate``): with a running
@@ -1600,11 +1606,24 @@ Measured (seeds of ``dv/tests/top/top.mk``):
   ``PWR_IDLE_CYCLES`` 56 for the selector, merge, framer and statistics unit; a quiesce
   request accepted after 64 (124) core cycles with the schedule running.
 
+* ``make test-top_gw10_pwr_quiesce_traffic test-top_gw25_pwr_quiesce_traffic
+  test-top_sp10_pwr_quiesce_traffic`` (back-to-back long frames in both directions,
+  SerDes loopback, six requests with ``QSC_DRAIN`` 0 and two with 1 per run): with
+  ``QSC_DRAIN`` 0 at 25G worst 213, mean 160.3 core cycles, sensor-port worst 260, mean
+  187.2 (target 293), received frames kept in the RX buffer at 5 and 6 of the 6 accepts;
+  at 10G on the gateway worst 382, mean 224.3: fails (3 of 6 over the target; the host
+  bus outruns the line, the TX buffer is full and the host's frame in progress waits for
+  cells that only frames sent on the line free), no deny. With ``QSC_DRAIN`` 1 (no
+  target) worst 7659 (10G), 5025 (25G), 646 (sensor-port). The same tests on two more
+  seeds each (run by hand, not in the suite): 25G worst 223 and 154 (seeds 1419, 2419),
+  sensor-port 226 and 252 (1420, 2420), both pass; 10G first misses at 352 and 416
+  (1418, 2418).
+
 Quiesce racing with a PFC pause, with traffic in both directions and with a wake event is
 run by the top_*_pwr_quiesce_* tests (flow control, statistics and power section). Not
-covered: quiesce with ``QSC_DRAIN`` 1 at the top level, the APB time-out at the top level
-(the core clock never stops in the top-level bench), and gating with shapers whose credits
-move (the selector then stays clocked). The RX wake margin (RX MAC clocked 13 or more
+covered: the APB time-out at the top level (the core clock never stops in the top-level
+bench), and gating with shapers whose credits move (the selector then stays clocked).
+The RX wake margin (RX MAC clocked 13 or more
 cycles before the frame leaves the rate adapter) is derived on the unit page, not
 measured.
 

@@ -199,6 +199,17 @@ frame has opened: at 25G the host bus carries 4 bytes per ns against the line's 
 a host without TVALID gaps never runs dry; ``cfg_ct_start_i`` words of head start absorb
 short gaps (one 32-byte word is 10.24 ns of line time at 25G).
 
+Quiesce (power and control unit page, "Quiesce sequencer"): ``qsc_stop_i`` closes the host
+port after the TLAST beat of the frame in progress. ``qsc_hold_i``, registered, blocks
+pops, shows every queue empty to the selector and keeps each engine from loading the
+first beat of a frame (``hold_i`` of ``vg_txq_eng``), so that a frame popped in the cycles
+before the hold waits at its buffer output and no frame starts on the line; a frame whose
+first beat has left finishes. The registered hold is lifted while the writer reports a
+host frame waiting for room (``sts_room_wait_o``: a cut-through first beat held for room,
+or a word the buffer refused in two cycles in a row): with the buffer full only frames sent on
+the line free cells for it, and the host port closes only after its TLAST. An engine
+holding a popped frame counts as idle.
+
 Latency (core cycles)
 =====================
 

@@ -65,8 +65,11 @@ module vg_txq_wr #(
     output wire                      stat_txq_valid_o,
     output wire [               2:0] stat_txq_cls_o,
     output wire [               2:0] stat_txq_reason_o,
-    // idle: at a frame boundary with no word in the output register (power control)
-    output wire                      sts_idle_o
+    // power control: idle at a frame boundary with no word in the output register; a host
+    // frame waiting for room (a first beat held, or a word the buffer refused in two
+    // cycles in a row: only frames sent on the line can free cells for it)
+    output wire                      sts_idle_o,
+    output wire                      sts_room_wait_o
 );
 
   `include "vg_mac.vh"
@@ -280,6 +283,7 @@ module vg_txq_wr #(
   // Discard event and statistics record: one per discarded frame, at its TLAST beat
   // ---------------------------------------------------------------------------------------
   reg        evt_q;
+  reg        refused_q;  // the output word was not taken in the last cycle
   wire       drop_end = beat & in_last_i & drop_beat;
   // discard record: the reason in the statistics unit's encoding (vg_stat_pkg.vh)
   reg  [2:0] stat_reason_d;
@@ -329,6 +333,7 @@ module vg_txq_wr #(
       wn_q       <= {WNW{1'b0}};
       wo_valid_q <= 1'b0;
       evt_q      <= 1'b0;
+      refused_q  <= 1'b0;
       ts_disc_q  <= 1'b0;
     end else begin
       start_m1_q <= start_m1_d;
@@ -344,6 +349,7 @@ module vg_txq_wr #(
       wn_q       <= wn_d;
       wo_valid_q <= wo_valid_d;
       evt_q      <= drop_end;
+      refused_q  <= wo_valid_q & ~wr_ready_i;
       ts_disc_q  <= ts_disc;
     end
   end
@@ -404,16 +410,17 @@ module vg_txq_wr #(
     end
   end
 
-  assign wr_valid_o  = wo_valid_q;
-  assign wr_data_o   = wo_data_q;
-  assign wr_sof_o    = wo_sof_q;
-  assign wr_eof_o    = wo_eof_q;
-  assign wr_commit_o = wo_commit_q;
-  assign wr_open_o   = wo_open_q;
-  assign wr_queue_o  = wo_queue_q;
-  assign wr_desc_o   = wo_desc_q;
-  assign evt_drop_o  = evt_q;
-  assign sts_idle_o  = first_q & ~wo_valid_q & ~evt_q;
+  assign wr_valid_o      = wo_valid_q;
+  assign wr_data_o       = wo_data_q;
+  assign wr_sof_o        = wo_sof_q;
+  assign wr_eof_o        = wo_eof_q;
+  assign wr_commit_o     = wo_commit_q;
+  assign wr_open_o       = wo_open_q;
+  assign wr_queue_o      = wo_queue_q;
+  assign wr_desc_o       = wo_desc_q;
+  assign evt_drop_o      = evt_q;
+  assign sts_idle_o      = first_q & ~wo_valid_q & ~evt_q;
+  assign sts_room_wait_o = (in_valid_i & hold) | (wo_valid_q & ~wr_ready_i & refused_q);
 
 endmodule
 `resetall
