@@ -6,8 +6,8 @@
 // it depends on (DEP_k: the units that feed it) report idle and none of its wake sources is
 // active; the selector also counts as idle while sched_sleep_i (vg_pwr_schwake: between two
 // gate control entries). The gate closes when the counter reaches PWR_IDLE_CYCLES (0 acts
-// as 1, above 56 as 56) while gating is on (cfg_gate_en_i or qsc_gate_i) and PWR_FORCE_ON[k]
-// is clear; it opens in the cycle after a wake source or the idle of a unit of DEP_k falls.
+// as 1, above 56 as 56, 1 under qsc_gate_i) while gating is on (cfg_gate_en_i or qsc_gate_i)
+// and PWR_FORCE_ON[k] is clear; it opens the cycle after a wake or a DEP_k idle falls.
 // Wake sources (levels): host TX busy (TX units, statistics), RX activity (RX units,
 // statistics), link fault signalling (framer), the quiesce stop not yet reported or
 // released (queue manager), a register access from its request to its response (the units
@@ -143,9 +143,12 @@ module vg_pwr_ctl #(
   // ---- threshold: PWR_IDLE_CYCLES limited to 1..56 ----
   reg [CW-1:0] thr;
 
+  // While the quiesce sequencer gates (stop and accepted) a gate closes after one idle
+  // cycle, the smallest PWR_IDLE_CYCLES: the idle rules alone keep a unit clocked while
+  // work can reach it.
   always @* begin : p_thr
     thr = cfg_idle_cycles_i;
-    if (cfg_idle_cycles_i == {CW{1'b0}}) begin
+    if (qsc_gate_i || cfg_idle_cycles_i == {CW{1'b0}}) begin
       thr = 6'd1;
     end else if (cfg_idle_cycles_i > THR_MAX) begin
       thr = THR_MAX;

@@ -337,16 +337,12 @@ module vg_mac_top #(
   wire                     clk_rxmac;
   wire                     clk_rxcb;
 
-  // Quiesce: received frames kept in the RX buffer under the hold, and the idle threshold
-  // while quiescing. The classifier counts as busy while its copy of the hold differs
-  // from the sequencer's, so that it is clocked to see the hold rise and, at the release,
-  // fall (its stored frames then go to the host). While the sequencer gates (stop and
-  // accepted) a unit's gate closes after one idle cycle, the smallest PWR_IDLE_CYCLES:
-  // the idle rules alone keep a unit clocked while work can reach it.
-  localparam [5:0] QSC_IDLE_CYCLES = 6'd1;
-  wire       rxcb_idle;
-  wire       rxcb_qsc_hold;
-  wire [5:0] pwr_idle_thr = qsc_gate ? QSC_IDLE_CYCLES : cfg_pwr_idle_cycles;
+  // Quiesce: received frames kept in the RX buffer under the hold. The classifier counts
+  // as busy while its copy of the hold differs from the sequencer's, so that it is
+  // clocked to see the hold rise and, at the release, fall (its stored frames then go to
+  // the host).
+  wire                     rxcb_idle;
+  wire                     rxcb_qsc_hold;
 
   vg_clk_gate u_cg_txq (
       .clk_i    (clk_core_i),
@@ -1775,7 +1771,7 @@ module vg_mac_top #(
       .clk_core_i       (clk_core_i),
       .rst_core_ni      (rst_core_n),
       .cfg_gate_en_i    (cfg_pwr_gate_en),
-      .cfg_idle_cycles_i(pwr_idle_thr),
+      .cfg_idle_cycles_i(cfg_pwr_idle_cycles),
       .cfg_force_on_i   (cfg_pwr_force_on),
       .qsc_gate_i       (qsc_gate),
       .idle_i           (pwr_idle),
