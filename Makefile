@@ -107,3 +107,15 @@ test:
 
 clean:
 	rm -rf $(BUILD)
+
+# ---- mutants: deliberate one-line RTL faults, each in a copy of the tree -----------------
+# dv/mutants/mutants.tsv lists 30 faults and the test that must fail on each; the runner
+# builds and runs each test in $(BUILD)/mutants/<id>/ (MUT_PAR mutants at once) and fails
+# on a survivor without a waiver, a mutant that does not build or run, or a missing tool.
+# MUT_SET=unit runs only the mutants whose test is a unit bench (the CI subset).
+MUT_PAR ?= 1
+MUT_SET ?= all
+.PHONY: mutants
+mutants:
+	@JOBS=$(JOBS) MUT_PAR=$(MUT_PAR) MUT_SET=$(MUT_SET) MUT_OUT=$(BUILD)/mutants \
+	  dv/mutants/vg_mutants.sh run

@@ -1,0 +1,138 @@
+#!/usr/bin/env bash
+# Mutant campaign: deliberate one-line faults in copies of the RTL, each run against the test
+# named for it in dv/mutants/mutants.tsv. The product files are never changed.
+#   vg_mutants.sh lines       the RTL's logic lines of every unit (file:line:text), the list
+#                             the table's lines were drawn from (its header has the command)
+#   vg_mutants.sh run [ID..]  every mutant of the table (or the ones named)
+# Per mutant: the tree is copied to $MUT_OUT/<id>/tree, the old text is replaced by the new
+# text on the table's line (found elsewhere in the file if it moved, once only), the named
+# test is built and run there (make test-<test>). Killed: the test fails (a check, an
+# assertion or the cycle watchdog). Survived: it passes. Not run: the old text is not found
+# exactly once, the build fails or the wall-clock limit hits; a not-run mutant is broken and
+# fails the campaign, as does a survivor without a waiver and any missing tool.
+# Environment: JOBS (Verilator jobs, 2), MUT_PAR (mutants at once, 1), MUT_TIMEOUT (seconds
+# per mutant, 3600), MUT_OUT (build/mutants), MUT_SET (all, or unit: only the mutants whose
+# test is a unit bench), MUT_TABLE (another table, for trials), MUT_KEEP=1 keeps the copies.
+set -uo pipefail
+cd "$(dirname "$0")/../.."
+table=${MUT_TABLE:-dv/mutants/mutants.tsv}
+out=${MUT_OUT:-build/mutants}
+jobs=${JOBS:-2}
+par=${MUT_PAR:-1}
+limit=${MUT_TIMEOUT:-3600}
+set_sel=${MUT_SET:-all}
+
+# Logic lines: statements and conditions of every unit's modules; comments, declarations,
+# port lists, instance connections, reset branches and elaboration checks are skipped.
+logic_lines() {
+  find rtl -name '*.v' -not -path 'rtl/common/*' | sort | xargs awk '
+    FNR == 1 { inport = 0; inrst = 0 }
+    {
+      t = $0; sub(/\/\/.*/, "", t); gsub(/^[ \t]+|[ \t]+$/, "", t)
+      if (t == "") next
+      if (t ~ /^module /) { inport = 1; next }
+      if (inport) { if (t ~ /\);$/) inport = 0; next }
+      if (t ~ /^if \(!rst[a-z_]*\)/) { inrst = 1; next }
+      if (inrst) { if (t ~ /^end/) inrst = 0; next }
+      if (t ~ /begin *: *g_/) next
+      if (t ~ /^(input|output|inout|wire|reg|localparam|parameter|integer|genvar|`|\$|end|begin|else|generate|endgenerate|always|initial|endmodule|default:? *(begin)?$|\.|\)|#\(|function|endfunction|case|casez|for *\()/) {
+        if (!(t ~ /^else if/ || t ~ /^(case|casez) *\(/)) next
+      }
+      if (t ~ /^vg_[a-z0-9_]+( |$)/) next
+      if (t ~ /\$display|\$finish/) next
+      if (t ~ /^[a-z_0-9]+ *\($/) next
+      if (t ~ /<=|=|if *\(|case *\(|\?/) print FILENAME ":" FNR ":" t
+    }'
+}
+
+# apply FILE LINE OLD NEW: replaces OLD by NEW on LINE (or on the one other line holding OLD).
+apply() {
+  local f=$1 n=$2 old=$3 new=$4 i hit=0 at=0
+  local -a txt
+  [ -f "$f" ] || { echo "no file $f"; return 1; }
+  mapfile -t txt < "$f"
+  if [[ ${txt[n - 1]-} == *"$old"* ]]; then
+    at=$n
+  else
+    for i in "${!txt[@]}"; do
+      [[ ${txt[i]} == *"$old"* ]] && { hit=$((hit + 1)); at=$((i + 1)); }
+    done
+    [ $hit -eq 1 ] || { echo "old text found on $hit lines of $f, not on line $n"; return 1; }
+    echo "old text moved to line $at"
+  fi
+  txt[at - 1]=${txt[at - 1]/"$old"/"$new"}
+  printf '%s\n' "${txt[@]}" > "$f"
+}
+
+# run_one ID FILE LINE KIND TEST OLD NEW WAIVER: writes $out/<id>/status (one word) and log.
+run_one() {
+  local id=$1 f=$2 n=$3 test=$5 old=$6 new=$7 d rc res
+  d=$out/$id
+  rm -rf "$d" && mkdir -p "$d/tree"
+  tar --exclude=./build --exclude=./.git -cf - . | tar -xf - -C "$d/tree"
+  if ! apply "$d/tree/$f" "$n" "$old" "$new" > "$d/apply.log" 2>&1; then
+    echo broken > "$d/status"; return
+  fi
+  diff -u "$f" "$d/tree/$f" > "$d/diff" 2>&1
+  (cd "$d/tree" && timeout "$limit" make --no-print-directory JOBS="$jobs" BUILD=build \
+    "test-$test") > "$d/make.log" 2>&1
+  rc=$?
+  res=$(cat "$d/tree/build/results/$test" 2>/dev/null || true)
+  cp "$d/tree/build/logs/$test.log" "$d/test.log" 2>/dev/null || true
+  if [ $rc -eq 124 ]; then echo timeout > "$d/status"
+  elif [ $rc -ne 0 ] || [ -z "$res" ]; then echo broken > "$d/status"
+  elif [ "$res" = "PASS $test" ]; then echo survived > "$d/status"
+  else echo killed > "$d/status"; fi
+  # the first report of a check in the test's log, for the table of results
+  grep -m1 -E 'FAIL|%Error|%Fatal|Assertion|watchdog|[Ee]rror' "$d/test.log" 2>/dev/null |
+    cut -c1-160 > "$d/reason" || true
+  [ "${MUT_KEEP:-0}" = 1 ] || rm -rf "$d/tree"
+}
+
+case ${1:-run} in
+  lines) logic_lines; exit 0 ;;
+  run) shift || true ;;
+  *) echo "usage: $0 lines | run [ID...]"; exit 2 ;;
+esac
+
+for t in make verilator awk tar timeout diff g++; do
+  command -v "$t" > /dev/null || { echo "missing tool: $t"; exit 1; }
+done
+[ -f "$table" ] || { echo "missing table $table"; exit 1; }
+mkdir -p "$out"
+declare -A want=()
+for id in "$@"; do want[$id]=1; done
+ids=()
+t0=$(date +%s)
+while IFS=$'\t' read -r id f n kind test old new waiver; do
+  [[ -z $id || $id == \#* ]] && continue
+  [ $# -eq 0 ] || [ -n "${want[$id]-}" ] || continue
+  [ "$set_sel" != unit ] || [[ $test != top_* ]] || continue
+  if grep -qx "$test" <(sed 's/#.*//; s/[[:space:]]*$//' dv/tests/known_failures.txt); then
+    echo "$id: test $test is a known failure"; exit 1
+  fi
+  ids+=("$id")
+  while [ "$(jobs -rp | wc -l)" -ge "$par" ]; do wait -n; done
+  echo "$id: $f:$n against $test"
+  run_one "$id" "$f" "$n" "$kind" "$test" "$old" "$new" "$waiver" < /dev/null &
+done < "$table"
+wait
+
+killed=0; survived=0; waived=0; broken=0
+while IFS=$'\t' read -r id f n kind test old new waiver; do
+  [[ -z $id || $id == \#* ]] && continue
+  [[ " ${ids[*]} " == *" $id "* ]] || continue
+  st=$(cat "$out/$id/status" 2>/dev/null || echo broken)
+  case $st in
+    killed) killed=$((killed + 1)) ;;
+    survived)
+      if [ "$waiver" != "-" ]; then waived=$((waived + 1)); st="survived (waived)"
+      else survived=$((survived + 1)); fi ;;
+    *) broken=$((broken + 1)); st="not run ($st)" ;;
+  esac
+  printf '%-4s %-8s %-18s %-26s %s\n' "$id" "$kind" "$st" "$test" \
+    "$(cut -c1-90 "$out/$id/reason" 2>/dev/null)"
+done < "$table"
+echo "mutants: ${#ids[@]}, killed $killed, survived $survived, waived $waived," \
+  "not run $broken; $(($(date +%s) - t0)) s"
+[ $survived -eq 0 ] && [ $broken -eq 0 ]
