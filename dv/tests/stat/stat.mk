@@ -28,3 +28,10 @@ test-stat_rate: $(STAT_BIN)
 	$(call run_test,stat_rate,$(call stat_run,stat_rate,1201))
 test-stat_clear: $(STAT_BIN)
 	$(call run_test,stat_clear,$(call stat_run,stat_clear,1202))
+# stat_snap_read: snapshot reads issued while the snapshot copy is busy (written for a
+# mutant of dv/mutants/mutants.tsv that the other two tests missed).
+STAT_TESTS += stat_snap_read
+TEST_NAMES += stat_snap_read
+.PHONY: test-stat_snap_read
+test-stat_snap_read: $(STAT_BIN)
+	$(call run_test,stat_snap_read,$(call stat_run,stat_snap_read,1203))

@@ -8,4 +8,5 @@ package stat_pkg;
   `include "stat_test_base.svh"
   `include "stat_test_rate.svh"
   `include "stat_test_clear.svh"
+  `include "stat_test_snap_read.svh"
 endpackage

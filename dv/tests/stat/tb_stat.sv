@@ -77,6 +77,11 @@ module tb_stat;
         c = new(vif);
         t = c;
       end
+      "stat_snap_read": begin
+        stat_test_snap_read s;
+        s = new(vif);
+        t = s;
+      end
       default: begin
         $display("FAIL %s: unknown test", name);
         $fatal(1);

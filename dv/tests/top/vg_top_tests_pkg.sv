@@ -79,5 +79,7 @@ package vg_top_tests_pkg;
   `include "vg_test_pwr_quiesce_pfc.sv"
   `include "vg_test_pwr_quiesce_wake.sv"
   `include "vg_test_pwr_gate_wake.sv"
+  `include "vg_test_rx_quota_frame.sv"
+  `include "vg_test_rx_reserve_hold.sv"
   `include "vg_test_factory.sv"
 endpackage
