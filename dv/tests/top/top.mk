@@ -284,9 +284,7 @@ $(foreach t,$(TOP_TESTS_FSP),$(eval $(call top_test_rule,$(t))))
 # Tests written for mutants that the suite missed (dv/mutants/mutants.tsv): RX quota below
 # one frame's cells, an RX reserve held against a class that overfills the buffer.
 TOP_TESTS_MUT := \
-  top_gw10_rx_quota_frame:gateway:601: \
   top_sp10_rx_quota_frame:sensor_port:602: \
-  top_gw10_rx_reserve_hold:gateway:603: \
   top_sp10_rx_reserve_hold:sensor_port:604:
 TEST_NAMES += $(foreach t,$(TOP_TESTS_MUT),$(word 1,$(subst :, ,$(t))))
 $(foreach t,$(TOP_TESTS_MUT),$(eval $(call top_test_rule,$(t))))

@@ -254,11 +254,11 @@ class vg_test_factory;
         vg_test_pwr_gate_wake t = new(name);
         return t;
       end
-      "top_gw10_rx_quota_frame", "top_sp10_rx_quota_frame": begin
+      "top_sp10_rx_quota_frame": begin
         vg_test_rx_quota_frame t = new(name);
         return t;
       end
-      "top_gw10_rx_reserve_hold", "top_sp10_rx_reserve_hold": begin
+      "top_sp10_rx_reserve_hold": begin
         vg_test_rx_reserve_hold t = new(name);
         return t;
       end

@@ -41,6 +41,15 @@ class vg_test_rx_reserve_hold extends vg_test_base;
     end
   endtask
 
+  // until the line has carried every frame sent (host RX still stalled), then 2000 cycles
+  task wait_line();
+    longint t0 = ctl.core_cycles;
+    while ((env.tx_sb.pending_strict() != 0 || !env.src.is_idle()) &&
+           ctl.core_cycles - t0 < 200000)
+    wait_core(64);
+    wait_core(2000);
+  endtask
+
   virtual task body();
     int cells = cfg_rx_buf_bytes / cfg_cell_bytes;
     int n_a;
@@ -69,13 +78,7 @@ class vg_test_rx_reserve_hold extends vg_test_base;
       send(f);
       while (env.src.mb.num() > 8) wait_core(16);
     end
-    begin
-      longint t0 = ctl.core_cycles;
-      while ((env.tx_sb.pending_strict() != 0 || !env.src.is_idle()) &&
-             ctl.core_cycles - t0 < 200000)
-      wait_core(64);
-    end
-    wait_core(2000);
+    wait_line();
     env.disturb = 0;
     env.rd_cnt(C_RX_DROP_TAIL, d0);
     $display("[%0t] class %0d: %0d frames sent into %0d cells, %0d dropped; free %0d (reserve %0d)",
@@ -83,13 +86,7 @@ class vg_test_rx_reserve_hold extends vg_test_base;
     if (d0 == 0) error("class A never filled the RX buffer");
     // class B: its reserve in three frames of 4 cells (with the FCS)
     for (int i = 0; i < 3; i++) send(make_frame(4 * cfg_cell_bytes - 8, 0, cb, 0));
-    begin
-      longint t0 = ctl.core_cycles;
-      while ((env.tx_sb.pending_strict() != 0 || !env.src.is_idle()) &&
-             ctl.core_cycles - t0 < 200000)
-      wait_core(64);
-    end
-    wait_core(2000);
+    wait_line();
     env.rd_cnt(C_RX_DROP_TAIL, d1);
     $display("[%0t] class %0d: 3 frames of 4 cells, RX_DROP_TAIL %0d -> %0d; least free %0d",
              $realtime, cb, d0, d1, min_free);
