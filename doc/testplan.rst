@@ -1530,3 +1530,106 @@ seed 501) in a window of 1000 core cycles during a back-to-back burst and one of
 cycles after every gate has closed, and ``dv/tests/top/vg_activity.py`` prints the value
 changes per core cycle of each unit in both windows (see the power and control unit
 page for the figures).
+
+Mutants
+=======
+
+``make mutants`` runs the mutant campaign: 30 one-line faults in the RTL, each applied to a
+copy of the tree and run against the one test named for it. They are deliberate test
+bugs, never a switch in the product: ``dv/mutants/vg_mutants.sh`` copies the tree to
+``build/mutants/<id>/tree`` (without ``build/``), replaces the old text by the new text on
+the table's line (the old text must be found exactly, on that line or on exactly one other
+line of the file), and runs ``make test-<test>`` there with every bound checker and the
+test's cycle watchdog on.
+
+The table, ``dv/mutants/mutants.tsv``, holds per mutant its id, file, line, kind
+(control or datapath), test, old text, new text and waiver. Its lines were drawn once
+with ``shuf`` (the seed and the command are in the table's header) from the logic lines of
+every unit under ``rtl/`` (statements and conditions; comments, declarations, port lists,
+instance connections, reset branches, elaboration checks and the common cells left out;
+``vg_mutants.sh lines`` prints that list): of the shuffled order the first 15 control
+lines and the first 15 datapath lines were taken. Each new text is a realistic one-line
+fault: an inverted or widened condition, an off-by-one compare, a wrong bit range, a
+swapped operand or target, a stuck enable (a register that keeps its value), a wrong
+stage. The test is a unit bench where one reaches the line, else the smallest shipped
+configuration (the sensor-port) at the top level, unless the line only matters in the
+gateway or the sensor-port's test is a known failure.
+
+Outcome of one mutant: killed when the test fails (a scoreboard or test check, a bound
+assertion, or the cycle watchdog); survived when it passes; not run when the old text is
+not found, the build fails or the wall-clock limit (``MUT_TIMEOUT``, 3600 s) hits. A not-run
+mutant is a broken table entry, not a kill. The campaign fails on a survivor without a
+waiver, on any not-run mutant and on a missing tool; a test listed in
+``dv/tests/known_failures.txt`` is refused as a mutant's test. ``MUT_PAR`` sets how many
+mutants run at once (default 1) and ``JOBS`` the Verilator jobs of each.
+
+First run of all 30, with the tests the table named first (the runner with ``MUT_PAR=2
+JOBS=2``, as ``make mutants MUT_PAR=2 JOBS=2`` calls it): 35 min 44 s wall clock on a
+machine shared with other builds (load about 3 times its cores), 70 min of mutant time,
+of which the 21 unit-bench mutants took 18.5 min (17 to 102 s each) and the 9 top-level
+ones 51.7 min (3 to 10 min each, most of it the Verilator build of the top level):
+23 killed, 7 survived. What was done with each survivor:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 64
+
+   * - id
+     - fault
+     - outcome
+   * - m11
+     - PAUSE/PFC generator: the state of what was last sent updated when no automatic frame
+       starts (``if (!start_auto)``)
+     - survived ``txmm_fc_pause``; killed by the existing ``txmm_fc_pfc`` (frames sent
+       without end until the cycle watchdog), which the table now names. In PAUSE mode the
+       fault changes the behaviour only when the XOFF state changes while a frame is being
+       sent; no test makes that case.
+   * - m12
+     - queue registers: read padding above NUM_CLASSES all ones
+     - waived as equivalent: an entry at or above NUM_CLASSES is a decode error and an
+       access with an error reads zero, so the padding never reaches PRDATA (the gateway
+       has no padding). An eqy run over the flattened sensor-port register block did not
+       finish its partitioning in 15 minutes and was stopped: no proof.
+   * - m15
+     - RX commit: the cells of the frame being written no longer counted
+     - survived ``top_gw10_taildrop`` (no frame alone reaches its class quota there);
+       killed by the new ``top_sp10_rx_quota_frame``
+   * - m21
+     - RX reserve output driven by the RX quota register
+     - survived ``top_gw10_reserve`` (its RX quotas add up to less than the buffer, so RX
+       reserves never bind there); killed by the new ``top_sp10_rx_reserve_hold``
+   * - m26
+     - statistics window: the issued operation held for one cycle only
+     - survived ``stat_rate`` (the pipeline always takes a live read at once); killed by
+       the new ``stat_snap_read`` (a snapshot read held while the copy runs)
+   * - m28
+     - RX packer: the word slot no longer reset at a frame's end
+     - waived as equivalent under the unit's input contract: the first beat of every
+       frame carries its start flag, which sets the slot to 0, so the slot an end leaves
+       is never used (the start flag at every frame start is asserted at the classifier's
+       input by ``vg_rxcb_top_chk``)
+   * - m30
+     - register decode: ``PTP_TIME_SEC_HI`` decoded as ``PTP_TIME_SEC_LO``
+     - survived ``top_sp10_regs``, whose write-and-read-back of each field cannot see two
+       offsets aliased to one register; killed by the existing ``top_sp10_ptp_time``
+       (set and read of the PTP time against the clock model), which the table now names
+
+Second run, of the five mutants whose test the table changed (m11, m15, m21, m26, m30;
+``dv/mutants/vg_mutants.sh run m11 m15 m21 m26 m30``, ``MUT_PAR=2 JOBS=2``, 8 min 25 s):
+5 killed (m11 by the cycle watchdog, m15 by ``RX_DROP_TAIL`` 0 against 24 sure drops of the
+model, m21 by the reserve check, "11 cells free, class 0 holds 0 of its reserve of 12",
+m26 by the statistics pipeline checker's window handshake assertion, m30 by the first
+time set against the PTP clock model). With the 23 kills of the
+first run (same lines, same texts, same tests) and the two waivers, the table stands at
+28 killed and 2 waived of 30. The new tests also pass on the unchanged design
+(``make test-stat_snap_read test-top_sp10_rx_quota_frame test-top_sp10_rx_reserve_hold``).
+The whole table was not run again in one piece after the changes.
+
+What CI runs: per landing, ``make mutants MUT_SET=unit MUT_PAR=2 JOBS=2`` in ``.ci/run``,
+the 21 mutants whose test is a unit bench (18.5 min of mutant time in the first run,
+by estimate 9 to 10 min wall clock with two at a time, not run as a set). The whole
+campaign (36 min wall clock in the first run) does not fit the half-hour CI budget beside
+lint, elab and test (about 25 min), so it is proposed for the release checks
+(``make mutants``). Even the unit-bench subset takes CI past the half hour at the load it
+was measured under; the proposal is to run it beside the test stage on a runner of its
+own. Not measured: the campaign's time on an unloaded machine.

@@ -84,7 +84,7 @@ run_one() {
   elif [ "$res" = "PASS $test" ]; then echo survived > "$d/status"
   else echo killed > "$d/status"; fi
   # the first report of a check in the test's log, for the table of results
-  grep -m1 -E 'FAIL|%Error|%Fatal|Assertion|watchdog|[Ee]rror' "$d/test.log" 2>/dev/null |
+  grep -m1 -E 'ERROR|FAIL|%Error|%Fatal|Assertion failed' "$d/test.log" 2>/dev/null |
     cut -c1-160 > "$d/reason" || true
   [ "${MUT_KEEP:-0}" = 1 ] || rm -rf "$d/tree"
 }
