@@ -1580,8 +1580,8 @@ ones 51.7 min (3 to 10 min each, most of it the Verilator build of the top level
    * - m11
      - PAUSE/PFC generator: the state of what was last sent updated when no automatic frame
        starts (``if (!start_auto)``)
-     - survived ``txmm_fc_pause``; killed by the existing ``txmm_fc_pfc`` (frames sent
-       without end until the cycle watchdog), which the table now names. In PAUSE mode the
+     - survived ``txmm_fc_pause``; killed by the existing ``txmm_fc_pfc`` (MAC control
+       frames its model does not expect, sent without end until the cycle watchdog), which the table now names. In PAUSE mode the
        fault changes the behaviour only when the XOFF state changes while a frame is being
        sent; no test makes that case.
    * - m12
@@ -1619,17 +1619,21 @@ Second run, of the five mutants whose test the table changed (m11, m15, m21, m26
 5 killed (m11 by the cycle watchdog, m15 by ``RX_DROP_TAIL`` 0 against 24 sure drops of the
 model, m21 by the reserve check, "11 cells free, class 0 holds 0 of its reserve of 12",
 m26 by the statistics pipeline checker's window handshake assertion, m30 by the first
-time set against the PTP clock model). With the 23 kills of the
-first run (same lines, same texts, same tests) and the two waivers, the table stands at
-28 killed and 2 waived of 30. The new tests also pass on the unchanged design
+time set against the PTP clock model; in m11's log a checker error, "EXPRESS matches no
+waiting frame", comes before the watchdog). The new tests pass on the unchanged design
 (``make test-stat_snap_read test-top_sp10_rx_quota_frame test-top_sp10_rx_reserve_hold``).
-The whole table was not run again in one piece after the changes.
+
+Final run of the whole table, ``make mutants MUT_PAR=2 JOBS=2``: 30 mutants, 28 killed,
+0 survived, 2 waived (m12, m28, both still surviving as expected), 0 not run; exit status
+0. 13 min 54 s wall clock on the shared machine (load about twice its cores), 27.1 min of
+mutant time: the 21 unit-bench mutants 8.6 min (9 to 71 s each), the 9 top-level ones
+18.5 min (88 to 189 s each, most of it the Verilator build of the sensor-port top level).
+The first report of 6 kills is a bound assertion (m02, m07, m10, m17, m26, m29), of the other
+22 a check of the test against its model or scoreboard; the runner prints it per mutant.
 
 What CI runs: per landing, ``make mutants MUT_SET=unit MUT_PAR=2 JOBS=2`` in ``.ci/run``,
-the 21 mutants whose test is a unit bench (18.5 min of mutant time in the first run,
-by estimate 9 to 10 min wall clock with two at a time, not run as a set). The whole
-campaign (36 min wall clock in the first run) does not fit the half-hour CI budget beside
-lint, elab and test (about 25 min), so it is proposed for the release checks
-(``make mutants``). Even the unit-bench subset takes CI past the half hour at the load it
-was measured under; the proposal is to run it beside the test stage on a runner of its
-own. Not measured: the campaign's time on an unloaded machine.
+the 21 mutants whose test is a unit bench: by the final run's figures about 4.5 min wall
+clock with two at a time (not run as a set), which keeps CI near its half-hour aim beside
+lint, elab and test (about 25 min). The whole campaign (about 14 min wall clock) does not
+fit beside them, so it is proposed for the release checks (``make mutants``). Not
+measured: the campaign's time on an unloaded machine.
