@@ -1581,9 +1581,9 @@ ones 51.7 min (3 to 10 min each, most of it the Verilator build of the top level
      - PAUSE/PFC generator: the state of what was last sent updated when no automatic frame
        starts (``if (!start_auto)``)
      - survived ``txmm_fc_pause``; killed by the existing ``txmm_fc_pfc`` (MAC control
-       frames its model does not expect, sent without end until the cycle watchdog), which the table now names. In PAUSE mode the
-       fault changes the behaviour only when the XOFF state changes while a frame is being
-       sent; no test makes that case.
+       frames its model does not expect, sent without end until the cycle watchdog),
+       which the table now names. By reading the RTL, in PAUSE mode the fault matters only
+       when the XOFF state changes while a frame is being sent; no test makes that case.
    * - m12
      - queue registers: read padding above NUM_CLASSES all ones
      - waived as equivalent: an entry at or above NUM_CLASSES is a decode error and an
