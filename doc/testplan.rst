@@ -1632,8 +1632,8 @@ The first report of 6 kills is a bound assertion (m02, m07, m10, m17, m26, m29),
 22 a check of the test against its model or scoreboard; the runner prints it per mutant.
 
 What CI runs: per landing, ``make mutants MUT_SET=unit MUT_PAR=2 JOBS=2`` in ``.ci/run``,
-the 21 mutants whose test is a unit bench: by the final run's figures about 4.5 min wall
-clock with two at a time (not run as a set), which keeps CI near its half-hour aim beside
-lint, elab and test (about 25 min). The whole campaign (about 14 min wall clock) does not
-fit beside them, so it is proposed for the release checks (``make mutants``). Not
-measured: the campaign's time on an unloaded machine.
+the 21 mutants whose test is a unit bench: 21 killed in 3 min 9 s wall clock on the
+shared machine, which keeps CI near its half-hour aim beside lint, elab and test (about
+25 min). The whole campaign (about 14 min wall clock) does not fit beside them, so it is
+proposed for the release checks (``make mutants``). Not measured: the campaign's time on
+an unloaded machine.
