@@ -1634,7 +1634,7 @@ changes per core cycle of each unit in both windows (see the power and control u
 page for the figures).
 
 RX MAC: oversize, jabber and FCS strip
-======================================
+===============================
 
 Written from the RX MAC unit page ("Frame end and error rules", "End of frame, FCS check
 and FCS strip", "Frame record: oversize and jabber") and RFC 2819 ("Remote Network
@@ -1667,3 +1667,110 @@ etherStatsOversizePkts (good FCS, no /E/) or etherStatsJabbers with its length a
 received; with ``MAC_CTRL.FCS_STRIP`` a frame of at most 4 octets never reaches the
 classifier. The top-level tests that send frames over the maximum are
 ``top_gw10_rx_errors`` and ``top_gw25_rx_errors`` (kinds RX_OVER_GOOD and RX_OVER_BAD).
+=======
+Mutants
+=======
+
+``make mutants`` runs the mutant campaign: 30 one-line faults in the RTL, each applied to a
+copy of the tree and run against the one test named for it. They are deliberate test
+bugs, never a switch in the product: ``dv/mutants/vg_mutants.sh`` copies the tree to
+``build/mutants/<id>/tree`` (without ``build/``), replaces the old text by the new text on
+the table's line (the old text must be found exactly, on that line or on exactly one other
+line of the file), and runs ``make test-<test>`` there with every bound checker and the
+test's cycle watchdog on.
+
+The table, ``dv/mutants/mutants.tsv``, holds per mutant its id, file, line, kind
+(control or datapath), test, old text, new text and waiver. Its lines were drawn once
+with ``shuf`` (the seed and the command are in the table's header) from the logic lines of
+every unit under ``rtl/`` (statements and conditions; comments, declarations, port lists,
+instance connections, reset branches, elaboration checks and the common cells left out;
+``vg_mutants.sh lines`` prints that list): of the shuffled order the first 15 control
+lines and the first 15 datapath lines were taken. Each new text is a realistic one-line
+fault: an inverted or widened condition, an off-by-one compare, a wrong bit range, a
+swapped operand or target, a stuck enable (a register that keeps its value), a wrong
+stage. The test is a unit bench where one reaches the line, else the smallest shipped
+configuration (the sensor-port) at the top level, unless the line only matters in the
+gateway or the sensor-port's test is a known failure.
+
+Outcome of one mutant: killed when the test fails (a scoreboard or test check, a bound
+assertion, or the cycle watchdog); survived when it passes; not run when the old text is
+not found, the build fails or the wall-clock limit (``MUT_TIMEOUT``, 3600 s) hits. A not-run
+mutant is a broken table entry, not a kill. The campaign fails on a survivor without a
+waiver, on any not-run mutant and on a missing tool; a test listed in
+``dv/tests/known_failures.txt`` is refused as a mutant's test. ``MUT_PAR`` sets how many
+mutants run at once (default 1) and ``JOBS`` the Verilator jobs of each.
+
+First run of all 30, with the tests the table named first (the runner with ``MUT_PAR=2
+JOBS=2``, as ``make mutants MUT_PAR=2 JOBS=2`` calls it): 35 min 44 s wall clock on a
+machine shared with other builds (load about 3 times its cores), 70 min of mutant time,
+of which the 21 unit-bench mutants took 18.5 min (17 to 102 s each) and the 9 top-level
+ones 51.7 min (3 to 10 min each, most of it the Verilator build of the top level):
+23 killed, 7 survived. What was done with each survivor:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 64
+
+   * - id
+     - fault
+     - outcome
+   * - m11
+     - PAUSE/PFC generator: the state of what was last sent updated when no automatic frame
+       starts (``if (!start_auto)``)
+     - survived ``txmm_fc_pause``; killed by the existing ``txmm_fc_pfc`` (MAC control
+       frames its model does not expect, sent without end until the cycle watchdog),
+       which the table now names. By reading the RTL, in PAUSE mode the fault matters only
+       when the XOFF state changes while a frame is being sent; no test makes that case.
+   * - m12
+     - queue registers: read padding above NUM_CLASSES all ones
+     - waived as equivalent: an entry at or above NUM_CLASSES is a decode error and an
+       access with an error reads zero, so the padding never reaches PRDATA (the gateway
+       has no padding). An eqy run over the flattened sensor-port register block did not
+       finish its partitioning in 15 minutes and was stopped: no proof.
+   * - m15
+     - RX commit: the cells of the frame being written no longer counted
+     - survived ``top_gw10_taildrop`` (no frame alone reaches its class quota there);
+       killed by the new ``top_sp10_rx_quota_frame``
+   * - m21
+     - RX reserve output driven by the RX quota register
+     - survived ``top_gw10_reserve`` (its RX quotas add up to less than the buffer, so RX
+       reserves never bind there); killed by the new ``top_sp10_rx_reserve_hold``
+   * - m26
+     - statistics window: the issued operation held for one cycle only
+     - survived ``stat_rate`` (the pipeline always takes a live read at once); killed by
+       the new ``stat_snap_read`` (a snapshot read held while the copy runs)
+   * - m28
+     - RX packer: the word slot no longer reset at a frame's end
+     - waived as equivalent under the unit's input contract: the first beat of every
+       frame carries its start flag, which sets the slot to 0, so the slot an end leaves
+       is never used (the start flag at every frame start is asserted at the classifier's
+       input by ``vg_rxcb_top_chk``)
+   * - m30
+     - register decode: ``PTP_TIME_SEC_HI`` decoded as ``PTP_TIME_SEC_LO``
+     - survived ``top_sp10_regs``, whose write-and-read-back of each field cannot see two
+       offsets aliased to one register; killed by the existing ``top_sp10_ptp_time``
+       (set and read of the PTP time against the clock model), which the table now names
+
+Second run, of the five mutants whose test the table changed (m11, m15, m21, m26, m30;
+``dv/mutants/vg_mutants.sh run m11 m15 m21 m26 m30``, ``MUT_PAR=2 JOBS=2``, 8 min 25 s):
+5 killed (m11 by the cycle watchdog, m15 by ``RX_DROP_TAIL`` 0 against 24 sure drops of the
+model, m21 by the reserve check, "11 cells free, class 0 holds 0 of its reserve of 12",
+m26 by the statistics pipeline checker's window handshake assertion, m30 by the first
+time set against the PTP clock model; in m11's log a checker error, "EXPRESS matches no
+waiting frame", comes before the watchdog). The new tests pass on the unchanged design
+(``make test-stat_snap_read test-top_sp10_rx_quota_frame test-top_sp10_rx_reserve_hold``).
+
+Final run of the whole table, ``make mutants MUT_PAR=2 JOBS=2``: 30 mutants, 28 killed,
+0 survived, 2 waived (m12, m28, both still surviving as expected), 0 not run; exit status
+0. 13 min 54 s wall clock on the shared machine (load about twice its cores), 27.1 min of
+mutant time: the 21 unit-bench mutants 8.6 min (9 to 71 s each), the 9 top-level ones
+18.5 min (88 to 189 s each, most of it the Verilator build of the sensor-port top level).
+The first report of 6 kills is a bound assertion (m02, m07, m10, m17, m26, m29), of the other
+22 a check of the test against its model or scoreboard; the runner prints it per mutant.
+
+What CI runs: per landing, ``make mutants MUT_SET=unit MUT_PAR=2 JOBS=2`` in ``.ci/run``,
+the 21 mutants whose test is a unit bench: 21 killed in 3 min 9 s wall clock on the
+shared machine, which keeps CI near its half-hour aim beside lint, elab and test (about
+25 min). The whole campaign (about 14 min wall clock) does not fit beside them, so it is
+proposed for the release checks (``make mutants``). Not measured: the campaign's time on
+an unloaded machine.

@@ -305,3 +305,11 @@ TOP_TESTS_TAS_GATE := \
   top_gw25_tas_gate_long:gateway:506:+rate25g~+long
 TEST_NAMES += $(foreach t,$(TOP_TESTS_TAS_GATE),$(word 1,$(subst :, ,$(t))))
 $(foreach t,$(TOP_TESTS_TAS_GATE),$(eval $(call top_test_rule,$(t))))
+
+# Tests written for mutants that the suite missed (dv/mutants/mutants.tsv): RX quota below
+# one frame's cells, an RX reserve held against a class that overfills the buffer.
+TOP_TESTS_MUT := \
+  top_sp10_rx_quota_frame:sensor_port:602: \
+  top_sp10_rx_reserve_hold:sensor_port:604:
+TEST_NAMES += $(foreach t,$(TOP_TESTS_MUT),$(word 1,$(subst :, ,$(t))))
+$(foreach t,$(TOP_TESTS_MUT),$(eval $(call top_test_rule,$(t))))

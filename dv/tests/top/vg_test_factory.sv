@@ -266,6 +266,14 @@ class vg_test_factory;
         vg_test_tas_gate t = new(name);
         return t;
       end
+      "top_sp10_rx_quota_frame": begin
+        vg_test_rx_quota_frame t = new(name);
+        return t;
+      end
+      "top_sp10_rx_reserve_hold": begin
+        vg_test_rx_reserve_hold t = new(name);
+        return t;
+      end
       default: return null;
     endcase
   endfunction

@@ -82,5 +82,7 @@ package vg_top_tests_pkg;
   `include "vg_test_ptp_errcpl_ct.sv"
   `include "vg_test_ptp_errcpl_mm.sv"
   `include "vg_test_tas_gate.sv"
+  `include "vg_test_rx_quota_frame.sv"
+  `include "vg_test_rx_reserve_hold.sv"
   `include "vg_test_factory.sv"
 endpackage
