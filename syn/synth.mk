@@ -129,7 +129,8 @@ synth-units:
 
 # Layout of the sensor-port configuration with the stock OpenROAD flow (long: run it
 # outside the per-landing checks), whole or, with PNR_UNIT=<unit>, one unit top with its
-# unit SDC and sensor-port parameters. Results in build/pnr/.
+# unit SDC and sensor-port parameters. Results in build/pnr/; syn/pnr_check.sh then fails on
+# a router DRC violation or a negative setup or hold slack at either corner.
 .PHONY: pnr pnr-flow
 pnr:
 	@$(MAKE) --no-print-directory SYN_CFG=sensor_port pnr-flow
@@ -140,3 +141,5 @@ pnr-flow:
 	  WORK_HOME=$(CURDIR)/$(BUILD)/pnr $(if $(PNR_UNIT),VG_UNIT=$(PNR_UNIT) \
 	  VG_UNIT_TOP=$(syn_top_$(PNR_UNIT)) "VG_UNIT_FLISTS=$(call syn_f,$(PNR_UNIT))" \
 	  "VG_UNIT_PARAMS=$(subst =, ,$(syn_par_$(PNR_UNIT)))")
+	@syn/pnr_check.sh $(or $(PNR_UNIT),vg_mac_top) \
+	  $(BUILD)/pnr/logs/asap7/vg_sensor_port$(if $(PNR_UNIT),_$(PNR_UNIT))/base
