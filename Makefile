@@ -4,6 +4,15 @@ SHELL       := bash
 .SHELLFLAGS := -eo pipefail -c
 export TMPDIR ?= /tmp
 
+# COVERAGE=1 builds every simulation with line and branch coverage into build/cov (see the
+# coverage section below); `make coverage` reads that tree.
+COVERAGE  ?= 0
+ifneq ($(filter coverage,$(MAKECMDGOALS)),)
+COVERAGE  := 1
+endif
+ifeq ($(COVERAGE),1)
+BUILD     ?= build/cov
+endif
 BUILD     ?= build
 VERILATOR ?= verilator
 SLANG     ?= slang
@@ -29,6 +38,7 @@ VL_RUN_FLAGS := +verilator+rand+reset+2
 TEST_NAMES :=
 define run_test
 	@mkdir -p $(BUILD)/results $(BUILD)/logs
+	@$(call cov_pre,$(1))
 	@if ( $(2) ) > $(BUILD)/logs/$(1).log 2>&1 && grep -q "^PASS $(1)" $(BUILD)/logs/$(1).log; \
 	then echo "PASS $(1)" | tee $(BUILD)/results/$(1); \
 	else echo "FAIL $(1)" | tee $(BUILD)/results/$(1); tail -n 5 $(BUILD)/logs/$(1).log; fi
@@ -39,6 +49,23 @@ all: lint elab test
 
 help:
 	@echo "make lint | elab | test | sim | formal | regs | regs-check | synth | clean"
+	@echo "make COVERAGE=1 test; make coverage"
+
+# ---- coverage switch -------------------------------------------------------------------
+# With COVERAGE=1 every simulation build adds Verilator line and branch coverage
+# (--coverage-line) of the RTL only: dv/cov/vg_cov.vlt leaves the testbench, the models
+# and the bound checkers uninstrumented. Each test writes its data to
+# $(BUILD)/coverage/<name>.dat (an old file is removed first, so a test that dies before
+# writing leaves none and `make coverage` fails).
+COV_DATA := $(BUILD)/coverage
+ifeq ($(COVERAGE),1)
+VL_SIM_FLAGS += --coverage-line dv/cov/vg_cov.vlt
+VL_RUN_FLAGS  = +verilator+rand+reset+2 \
+                +verilator+coverage+file+$(COV_DATA)/$(patsubst test-%,%,$@).dat
+cov_pre = mkdir -p $(COV_DATA) && rm -f $(COV_DATA)/$(1).dat
+else
+cov_pre = :
+endif
 
 # ---- register map -------------------------------------------------------------------
 # One SystemRDL source; the Python packages are pinned in sw/regmap/requirements.txt.
@@ -107,3 +134,16 @@ test:
 
 clean:
 	rm -rf $(BUILD)
+
+# coverage: merges the data that `make COVERAGE=1 test` left in $(BUILD)/coverage (one file
+# per test of TEST_NAMES; a missing one fails) and reports the lines and branches of rtl/
+# hit per unit and in total against the 90 % target, the exclusions (dv/cov/vg_cov_exclude.txt)
+# and known misses (dv/cov/vg_cov_misses.txt), the largest uncovered regions and the
+# covergroup bins never hit; report, merged data and annotated sources in
+# $(BUILD)/coverage_report/.
+COV_TARGET := 90
+.PHONY: coverage
+coverage:
+	@python3 dv/cov/vg_cov_report.py --data $(COV_DATA) --out $(BUILD)/coverage_report \
+	  --exclude dv/cov/vg_cov_exclude.txt --misses dv/cov/vg_cov_misses.txt \
+	  --target $(COV_TARGET) $(TEST_NAMES)

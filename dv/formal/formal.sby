@@ -1,6 +1,8 @@
 # SymbiYosys proofs of small common control blocks (k-induction). Each property is also a
 # concurrent assertion in the bound checkers under dv/assert/common, run in Verilator.
 # Run from the repository root: sby -f -d build/formal/<task> dv/formal/formal.sby <task>
+# A proof not decided within the timeout (seconds) ends as TIMEOUT and fails make formal,
+# as an undecided induction (UNKNOWN) does.
 [tasks]
 arb_rr_n5
 arb_rr_n2
@@ -10,6 +12,7 @@ fifo_sync_d4
 [options]
 mode prove
 depth 24
+timeout 600
 
 [engines]
 smtbmc yices

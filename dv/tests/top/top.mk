@@ -281,3 +281,9 @@ TOP_TESTS_FSP := \
   top_gw25_pwr_gate_wake:gateway:423:+far~+rate25g
 TEST_NAMES += $(foreach t,$(TOP_TESTS_FSP),$(word 1,$(subst :, ,$(t))))
 $(foreach t,$(TOP_TESTS_FSP),$(eval $(call top_test_rule,$(t))))
+
+# Code coverage (make COVERAGE=1): each top-level test writes its line, branch and
+# covergroup data to $(BUILD)/coverage/<name>.dat, the last coverage-file argument winning.
+ifeq ($(COVERAGE),1)
+top_run += +verilator+coverage+file+$(COV_DATA)/$(1).dat
+endif
