@@ -56,10 +56,12 @@ help:
 # (--coverage-line) of the RTL only: dv/cov/vg_cov.vlt leaves the testbench, the models
 # and the bound checkers uninstrumented. Each test writes its data to
 # $(BUILD)/coverage/<name>.dat (an old file is removed first, so a test that dies before
-# writing leaves none and `make coverage` fails).
+# writing leaves none and `make coverage` fails). -fno-case-tree: with line coverage,
+# Verilator's case-tree optimization of the register decoder's 16-bit address cases did
+# not finish in 15 minutes; without it the whole design verilates in seconds.
 COV_DATA := $(BUILD)/coverage
 ifeq ($(COVERAGE),1)
-VL_SIM_FLAGS += --coverage-line dv/cov/vg_cov.vlt
+VL_SIM_FLAGS += --coverage-line -fno-case-tree dv/cov/vg_cov.vlt
 VL_RUN_FLAGS  = +verilator+rand+reset+2 \
                 +verilator+coverage+file+$(COV_DATA)/$(patsubst test-%,%,$@).dat
 cov_pre = mkdir -p $(COV_DATA) && rm -f $(COV_DATA)/$(1).dat
@@ -146,4 +148,4 @@ COV_TARGET := 90
 coverage:
 	@python3 dv/cov/vg_cov_report.py --data $(COV_DATA) --out $(BUILD)/coverage_report \
 	  --exclude dv/cov/vg_cov_exclude.txt --misses dv/cov/vg_cov_misses.txt \
-	  --target $(COV_TARGET) $(TEST_NAMES)
+	  --known-failures dv/tests/known_failures.txt --target $(COV_TARGET) $(TEST_NAMES)

@@ -927,9 +927,9 @@ its check does not exist yet.
      - none
      - run, top_gw10_mm_lock passes
    * - Line and branch coverage of the RTL
-     - none
-     - none
-     - not run (no target)
+     - every test of ``make test``, built with ``make COVERAGE=1 test``; ``make coverage``
+     - covergroup bins and checker cover properties never hit, from the same data
+     - run (Code coverage section)
 
 Measured results
 ================
@@ -1530,3 +1530,118 @@ seed 501) in a window of 1000 core cycles during a back-to-back burst and one of
 cycles after every gate has closed, and ``dv/tests/top/vg_activity.py`` prints the value
 changes per core cycle of each unit in both windows (see the power and control unit
 page for the figures).
+
+Code coverage
+=============
+
+What is measured: Verilator's line and branch coverage (``--coverage-line``) of the RTL
+under ``rtl/``, from every unit, common-cell and top-level test of ``make test``, merged
+over both shipped configurations and every parameter set the unit benches build. A line
+is a source line that carries a coverage point (the lcov ``DA`` records that
+``verilator_coverage --write-info`` writes); a branch is each arm of an ``if``, a ``case``
+item or a ``?:`` (the ``BRDA`` records). A line or branch counts as hit when any instance
+executed it in any test. Toggle coverage is not collected: it adds a point per bit of
+every net, costs simulation time, and says less about the control logic than the line
+and branch points do. The testbench, the reference model, the agents and the bound
+checkers are not instrumented (``dv/cov/vg_cov.vlt``); only ``rtl/`` is counted.
+
+How: ``make COVERAGE=1 test`` is the ordinary test run, built with coverage into
+``build/cov/`` (the same builds and tests; ``-fno-case-tree`` is added, because with line
+coverage Verilator's case-tree optimization of the register decoder's 16-bit address
+cases did not finish in 15 minutes), and each test writes
+``build/cov/coverage/<name>.dat``. ``make coverage`` (``dv/cov/vg_cov_report.py``) merges
+those files with ``verilator_coverage``, writes the merged data, the lcov file and the
+annotated sources to ``build/cov/coverage_report/``, and prints per unit (``rtl/<unit>``)
+and in total the lines and branches found and hit against the target of 90 % each, the
+exclusions with the lines each removes, the 20 largest uncovered regions (runs of unhit
+lines with no hit line between them) and the covergroup bins of the top-level cover
+points (``dv/cov/vg_cov_groups.svh``) never hit. The target fails when a test of
+``make test`` left no data file or one without an RTL point, when a line of a data file,
+the lcov file, the exclusions or the known misses cannot be parsed, when an exclusion
+matches no instrumented line, when an RTL file has no coverage point and is not
+excluded, and when a unit below 90 % (lines or branches) is not listed in
+``dv/cov/vg_cov_misses.txt`` (unit and reason; a listed unit is reported as a known miss).
+
+Exclusions (``dv/cov/vg_cov_exclude.txt``, file, line text and reason): the ASAP7
+wrappers of ``rtl/common/asap7`` (synthesis only; every simulation uses the behavioural
+models of ``rtl/common/generic``, whose lines count). Code in a generate branch that no
+build elaborates carries no point at all, so it is neither found nor hit: the parameter
+checks that end in ``$finish``, and any variant that neither shipped configuration nor a
+unit bench elaborates. The figures therefore speak for the code of the configurations and
+unit-bench parameter sets that the tests build.
+
+CI (``.ci/run``) runs the suite once, instrumented (``make COVERAGE=1 test``), then
+``make coverage``; ``make formal`` runs beside the suite and fails on a failed proof, an
+undecided induction (UNKNOWN) or a proof past its timeout (each ``.sby`` file has one).
+Checked: with the free-cell proof's timeout set to 5 s in a scratch edit, ``make formal``
+printed ``FAIL formal buf_link_c16`` and exited 2.
+
+Limits of the measure: Verilator puts line points in procedural blocks only, one per
+block of statements (every line of the block counts when the block ran), so continuous
+assignments carry no point (``rtl/stat/vg_stat_hist.v``, assignments only, has none and
+is listed by the report), and the conditions inside an expression are not split
+(no condition or expression coverage). A test of ``dv/tests/known_failures.txt`` ends in
+``$fatal``, which writes no data: the report names it and counts nothing from it.
+
+Measured (``make COVERAGE=1 JOBS=2 TEST_JOBS=2 test``, then ``make coverage``, on this
+tree): 219 tests passed with data, the 7 known failing tests left none. Lines and branches
+of ``rtl/`` hit, after the exclusions:
+
+========  =====  =====  =======  ========  =====  ========
+unit      lines  hit    line %   branches  hit    branch %
+========  =====  =====  =======  ========  =====  ========
+buf       634    629    99.2     749       742    99.1
+common    261    261    100.0    295       295    100.0
+pcs_rx    354    353    99.7     403       402    99.8
+pcs_tx    296    294    99.3     340       335    98.5
+pwr       1145   1145   100.0    1078      1077   99.9
+rxcb      350    350    100.0    325       325    100.0
+rxmac     716    716    100.0    849       849    100.0
+rxra      263    263    100.0    310       310    100.0
+stat      408    408    100.0    470       469    99.8
+top       11     11     100.0    2         2      100.0
+tsu       414    414    100.0    467       467    100.0
+txfr      479    477    99.6     550       548    99.6
+txmm      333    333    100.0    397       397    100.0
+txq       337    337    100.0    334       334    100.0
+txsel     751    750    99.9     921       917    99.6
+total     6752   6741   99.8     7490      7469   99.7
+========  =====  =====  =======  ========  =====  ========
+
+Every unit meets the target; ``dv/cov/vg_cov_misses.txt`` lists none. Exclusions: the
+three ASAP7 wrappers (files) and four constant functions evaluated at elaboration only
+(``crc_matrix`` of the CRC-32 network, 16 lines; ``crc_word`` of the RX MAC's mCRC
+residue, 8; ``pcp_map_reset`` and ``prio_class_reset`` of the reset values of the PCP and
+PFC priority maps, 6 each). The uncovered regions, all of them (the report lists up to
+20; there are 7, 11 lines):
+
+* ``rtl/buf/vg_buf_rd.v`` 398-400 (3 lines) and ``rtl/buf/vg_buf_qctl.v`` 313-314 (2):
+  buffer read-side and queue-control paths no test reaches;
+* ``rtl/txfr/vg_txfr_slot.v`` 333-334, ``rtl/pcs_rx/vg_pcs_rx_dec.v`` 375,
+  ``rtl/pcs_tx/vg_pcs_tx_gbx.v`` 98, ``rtl/pcs_tx/vg_pcs_tx_top.v`` 151: ``default`` arms
+  of state cases whose states are all named; not excluded, since no assertion proves them
+  unreachable;
+* ``rtl/txsel/vg_txsel_slope.v`` 166: a saturation of the shaper slope step.
+
+Cover points from the same data: of 203 covergroup bins, 138 hit and 65 never hit: the
+16 receive error kinds of ``vg_cg_rx_err`` with their DELIVER_BAD cross (50 bins) and
+``vg_cg_fsp``'s ``ctrl_not_acted``, ``ctrl_unsup`` (sampled by the known failing
+``top_gw10_rx_errors``, ``top_gw25_rx_errors`` and ``top_gw10_fc_rx_ignore``, which leave
+no data), ``deny_disabled`` and ``local_fault`` (not analysed); the TX-line cross bins of
+block types 0x2d, 0x4b and 0x66 (hit on the RX line); the class-by-line cross bins of
+classes 1 to 7 (the line monitor's frames carry class 0); ``bcast_off`` crossed with not
+delivered. Of the bound checkers' 7
+cover properties, ``vg_pwr_apb_chk.c_late_answer`` (an APB answer after the time-out:
+the core clock never stops in the top-level bench) and
+``vg_pwr_regs_chk.c_rsp_backpressure`` were never hit.
+
+Cost: the instrumented simulation ran 10 % longer in sum over four gateway tests
+(``make test-<name>`` against ``make COVERAGE=1 test-<name>``, the machine shared with
+other work: ``top_gw25_mixed_throughput`` 50.6 / 53.9 s, ``top_gw10_mm_rx_errors`` 28.3 /
+33.9 s, ``top_gw10_random`` 17.0 / 22.1 s, ``top_gw25_ts_sweep`` 31.0 / 29.5 s). The
+whole instrumented run took 40 minutes with JOBS=2 and TEST_JOBS=2 on a shared machine,
+24 of them in the gateway testbench build (Verilator groups the C++ into as many files as
+``-j`` gives, so two jobs make two very large compilations; CI builds with one job per
+core). ``make coverage`` itself takes 5 s. CI therefore runs the whole suite once with
+coverage in place of the uninstrumented run, with line and branch coverage and no toggle
+coverage.

@@ -7,10 +7,11 @@ source lines and branches of rtl/ hit, per unit (rtl/<unit>) and in total, again
 target; from the merged data file the covergroup bins never hit. Exclusions (file, line
 text, reason) and known misses (unit, reason) are read from dv/cov. Fails when a test's
 data is missing or has no RTL point, when a line of either file cannot be parsed, when an
-exclusion matches nothing, or when a unit below the target is not a listed miss.
+exclusion matches nothing, or when a unit below the target is not a listed miss. A
+test of the known-failures list that left no data is reported and not counted.
 
 Usage: vg_cov_report.py --data DIR --out DIR --exclude FILE --misses FILE --target PCT
-       [--regions N] TEST...
+       --known-failures FILE [--regions N] TEST...
 """
 import argparse
 import fnmatch
@@ -66,7 +67,7 @@ def data_points(path):
             if "f" not in fields or "t" not in fields:
                 fail("%s:%d: point without file or type" % (path, num))
             points.append((fields["f"], fields["t"], fields.get("page", ""),
-                           fields.get("o", ""), fields.get("l", "0"), int(count)))
+                           fields.get("o", ""), fields.get("h", ""), int(count)))
     return points
 
 
@@ -105,6 +106,18 @@ def lcov_records(path):
     return {f: r for f, r in files.items() if f.startswith("rtl/")}
 
 
+def function_lines(src, name, lines):
+    """Instrumented lines of function `name`, from its header through its endfunction."""
+    first = None
+    for num, text in enumerate(src, 1):
+        words = text.replace(";", " ").replace("(", " ").split()
+        if first is None and words[:1] == ["function"] and name in words:
+            first = num
+        elif first is not None and text.strip().startswith("endfunction"):
+            return [n for n in lines if first <= n <= num]
+    return []
+
+
 def unit_of(path):
     parts = path.split("/")
     return parts[1] if len(parts) > 2 else "rtl"
@@ -117,14 +130,26 @@ def main():
     ap.add_argument("--exclude", required=True)
     ap.add_argument("--misses", required=True)
     ap.add_argument("--target", type=float, required=True)
+    ap.add_argument("--known-failures", required=True)
     ap.add_argument("--regions", type=int, default=20)
     ap.add_argument("tests", nargs="+")
     args = ap.parse_args()
 
-    # every test's data file, each with points of the RTL
+    # every test's data file, each with points of the RTL; a test of the known-failures
+    # list ends in $fatal, which writes no data: it is reported, its coverage not counted
+    known = set()
+    with open(args.known_failures, encoding="utf-8") as fh:
+        for raw in fh:
+            name = raw.split("#", 1)[0].strip()
+            if name:
+                known.add(name)
     inputs = []
+    no_data = []
     for test in args.tests:
         path = os.path.join(args.data, test + ".dat")
+        if not os.path.isfile(path) and test in known:
+            no_data.append(test)
+            continue
         if not os.path.isfile(path):
             fail("no coverage data of test %s (%s): run make COVERAGE=1 test" % (test, path))
         if not any(p[0].startswith("rtl/") for p in data_points(path)):
@@ -159,7 +184,10 @@ def main():
                 excluded_files.add(path)
                 used[idx] += max(1, len(lines))
                 continue
-            hit = [n for n in lines if 0 < n <= len(src) and src[n - 1].strip() == text]
+            if text.startswith("function "):
+                hit = function_lines(src, text.split()[1], lines)
+            else:
+                hit = [n for n in lines if 0 < n <= len(src) and src[n - 1].strip() == text]
             for n in hit:
                 del lines[n]
                 for b in [b for b in branches if b[0] == n]:
@@ -169,10 +197,16 @@ def main():
         if used[idx] == 0:
             fail("exclusion matches no instrumented line: %s | %s" % (row[0], row[1]))
 
-    # files of rtl/ without any coverage point are neither simulated nor excluded
+    # a file of rtl/ without any coverage point: Verilator puts line points in procedural
+    # blocks only, so a file of continuous assignments has none and is listed; one with
+    # an always block was not simulated by any test and fails unless excluded
+    assigns_only = []
     for path, (lines, _b) in sorted(records.items()):
-        if path not in excluded_files and not lines and path.endswith(".v"):
+        if path in excluded_files or lines or not path.endswith(".v"):
+            continue
+        if any(w.startswith("always") for w in " ".join(src_cache[path]).split()):
             fail("%s has no coverage point (not simulated by any test, not excluded)" % path)
+        assigns_only.append(path)
 
     # per unit and total
     units = {}
@@ -192,6 +226,8 @@ def main():
     rep = []
     rep.append("Code coverage of rtl/ from %d tests (target %.0f %% of lines and branches)"
                % (len(inputs), args.target))
+    if no_data:
+        rep.append("known failing tests without data (not counted): " + " ".join(no_data))
     rep.append("%-8s %8s %8s %8s %8s %8s %8s  %s" % ("unit", "lines", "hit", "line %",
                                                     "branches", "hit", "branch %", "status"))
     bad = []
@@ -211,9 +247,13 @@ def main():
                                                             u[2], u[3], pct(u[3], u[2]), status))
     rep.append("%-8s %8d %8d %8.1f %8d %8d %8.1f" % ("total", tot[0], tot[1], pct(tot[1], tot[0]),
                                                     tot[2], tot[3], pct(tot[3], tot[2])))
+    rep.append("files of continuous assignments only (no line point): %d" % len(assigns_only))
+    for path in assigns_only:
+        rep.append("  " + path)
     rep.append("exclusions:")
     for idx, row in enumerate(excl):
-        rep.append("  %4d lines  %s | %s" % (used[idx], row[0], row[1]))
+        unit = "files" if row[1] == "*" else "lines"
+        rep.append("  %4d %s  %s | %s" % (used[idx], unit, row[0], row[1]))
 
     # largest uncovered regions: runs of unhit lines with no hit line between them
     regions = []
@@ -236,19 +276,24 @@ def main():
         rep.append("  %4d  %s:%d-%d  %s" % (size, path, first, last,
                                             src_cache[path][first - 1].strip()[:60]))
 
-    # covergroup bins never hit (user points of the merged data)
+    # covergroup bins (name covergroup.coverpoint.bin) and the bound checkers' cover
+    # properties (checker and cover name, over all instances) never hit
     bins = {}
-    for f, typ, page, comment, lno, count in data_points(merged):
-        if page.startswith("v_covergroup") or typ == "covergroup" or page.startswith("v_user"):
-            key = (page, comment)
-            bins[key] = bins.get(key, 0) + count
+    covers = {}
+    for _f, typ, page, comment, hier, count in data_points(merged):
+        if typ == "covergroup":
+            bins[hier] = bins.get(hier, 0) + count
+        elif typ == "user" and page.startswith("v_user/"):
+            key = page.split("/", 1)[1] + "." + comment
+            covers[key] = covers.get(key, 0) + count
     if not bins:
         fail("no covergroup bin in the merged data")
-    missed = sorted(k for k, c in bins.items() if c == 0)
-    rep.append("covergroup bins: %d, hit %d, never hit %d:" % (len(bins), len(bins) - len(missed),
-                                                              len(missed)))
-    for page, comment in missed:
-        rep.append("  %s %s" % (page.split("/", 1)[-1], comment))
+    for title, table in (("covergroup bins", bins), ("checker cover properties", covers)):
+        missed = sorted(k for k, c in table.items() if c == 0)
+        rep.append("%s: %d, hit %d, never hit %d:" % (title, len(table),
+                                                     len(table) - len(missed), len(missed)))
+        for name in missed:
+            rep.append("  " + name)
 
     text = "\n".join(rep) + "\n"
     with open(os.path.join(args.out, "report.txt"), "w", encoding="utf-8") as fh:
