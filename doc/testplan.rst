@@ -1640,8 +1640,11 @@ Cost: the instrumented simulation ran 10 % longer in sum over four gateway tests
 other work: ``top_gw25_mixed_throughput`` 50.6 / 53.9 s, ``top_gw10_mm_rx_errors`` 28.3 /
 33.9 s, ``top_gw10_random`` 17.0 / 22.1 s, ``top_gw25_ts_sweep`` 31.0 / 29.5 s). The
 whole instrumented run took 40 minutes with JOBS=2 and TEST_JOBS=2 on a shared machine,
-24 of them in the gateway testbench build (Verilator groups the C++ into as many files as
-``-j`` gives, so two jobs make two very large compilations; CI builds with one job per
-core). ``make coverage`` itself takes 5 s. CI therefore runs the whole suite once with
-coverage in place of the uninstrumented run, with line and branch coverage and no toggle
-coverage.
+24 of them in the gateway testbench build; rebuilt alone, the instrumented gateway
+testbench took 534 s (``make COVERAGE=1 JOBS=2 build/cov/gateway_tb/Vvg_tb_top``) against
+89 s uninstrumented (``make JOBS=2 build/gateway_tb/Vvg_tb_top``), 15 minutes apart on a
+machine whose load differed, so the build ratio is not a clean figure. Verilator groups
+the C++ into as many files as ``-j`` gives, so two jobs make two very large compilations;
+CI builds with one job per core. ``make coverage`` itself takes 5 s. CI therefore runs the
+whole suite once with coverage in place of the uninstrumented run, with line and branch
+coverage and no toggle coverage; the CI run time with coverage was not measured on CI.
