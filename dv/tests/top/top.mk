@@ -313,3 +313,9 @@ TOP_TESTS_MUT := \
   top_sp10_rx_reserve_hold:sensor_port:604:
 TEST_NAMES += $(foreach t,$(TOP_TESTS_MUT),$(word 1,$(subst :, ,$(t))))
 $(foreach t,$(TOP_TESTS_MUT),$(eval $(call top_test_rule,$(t))))
+
+# Code coverage (make COVERAGE=1): each top-level test writes its line, branch and
+# covergroup data to $(BUILD)/coverage/<name>.dat, the last coverage-file argument winning.
+ifeq ($(COVERAGE),1)
+top_run += +verilator+coverage+file+$(COV_DATA)/$(1).dat
+endif
