@@ -34,8 +34,9 @@ module vg_pwr_ctl_chk #(
   logic [NUM_UNITS-1:0][7:0] quiet;
   logic [          6:0]      thr;
 
-  assign thr = (cfg_idle_cycles_i == 0) ? 7'd1 : (cfg_idle_cycles_i > 56) ? 7'd56 :
-      {1'b0, cfg_idle_cycles_i};
+  // PWR_IDLE_CYCLES within 1..56; 1 while the quiesce sequencer gates
+  assign thr = (qsc_gate_i || cfg_idle_cycles_i == 0) ? 7'd1 :
+      (cfg_idle_cycles_i > 56) ? 7'd56 : {1'b0, cfg_idle_cycles_i};
 
   always_ff @(posedge clk_core_i or negedge rst_core_ni) begin
     if (!rst_core_ni) begin
