@@ -56,6 +56,9 @@ make synth   # both configurations synthesized onto ASAP7, cells per unit, slack
 make synth-units  # each unit synthesized onto ASAP7 and timed at the slow corner
 make activity     # switching activity per unit in an active and an idle window (VCD)
 make top-coverage # merged covergroup data of the top-level tests that ran
+make COVERAGE=1 test; make coverage  # the suite with line and branch coverage, then the report
+make mutants      # 30 one-line RTL faults, each in a copy of the tree, against its test
+make pnr PNR_UNIT=<unit>  # layout of one sensor-port unit, checked (DRC, setup and hold)
 ```
 
 Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, Verible, SymbiYosys, Python 3
@@ -63,7 +66,8 @@ with Scapy 2.8.0, zlib (Debian zlib1g-dev); for the register map (`sw/regmap/vg_
 SystemRDL) systemrdl-compiler 1.33.0, peakrdl-cheader 1.1.0 and peakrdl-ipxact 3.5.0
 (`sw/regmap/requirements.txt`). `.ci/run` installs the packages, checks that the generated
 register files are up to date and that the driver compiles (`make regs-check`), and runs
-lint, elab and test.
+lint, elab, the formal proofs, the test suite once with code coverage
+(`make COVERAGE=1 test`: the test command), the coverage report and the mutant campaign.
 
 ## Features
 
@@ -108,7 +112,12 @@ What works, each exercised by the tests named in the test plan:
 - RX MAC and merge: SFD and every SMD, fragment-count, mCRC and FCS checks, reassembly with
   error discard (also on a link fault mid-reassembly), two frame contexts through the
   classifier and buffer so an express frame between fragments is delivered, verify and
-  respond events to the transmit merge, maximum length with an 802.1Q tag, runt, oversize.
+  respond events to the transmit merge, maximum length with an 802.1Q tag, runt, oversize
+  and jabber: a frame over the maximum is delivered up to the maximum (never FCS-stripped)
+  while its CRC runs to its end on the line, so its status and frame record carry the FCS
+  over every octet received, and it counts as etherStatsOversizePkts (good FCS) or
+  etherStatsJabbers (bad FCS or /E/) with its length as received (saturating at 16383).
+  With FCS strip, express frames of 4 octets or fewer deliver nothing but are counted.
 - RX classifier and buffer: 16-entry unicast table, broadcast, 256-bin multicast hash,
   promiscuous mode, VLAN PCP to class map, per-class queues with cell quotas, strict
   priority toward the host RX AXI4-Stream (TDEST = class, TUSER = length, status and the
@@ -130,19 +139,29 @@ What works, each exercised by the tests named in the test plan:
 - Power and control: a clock gate per unit (queue manager, selector, MAC merge, framer, RX
   MAC, classifier, statistics) with registered idle, idle counters (`PWR_IDLE_CYCLES`),
   `PWR_FORCE_ON`, wake on host TX, RX activity (taken on the rate adapter's write side),
-  link faults and register accesses; quiesce sequencer (stop at a frame boundary, frames
-  kept or drained, accept once stopped and every gate closed, deny with a reason, wake
-  output); APB time-out in the host domain (PSLVERR, interrupt cause, late answers dropped).
+  link faults and register accesses (a write wakes every unit, a read only the unit that
+  holds the data: the statistics and `TAS_GCL` windows, so `PWR_STATUS.GATED` reads the
+  closed gates); with a running 802.1Qbv schedule the selector, MAC merge, framer and
+  statistics unit gate between gate control entries and the selector wakes 8 core cycles
+  before each entry start (`vg_pwr_schwake`, a PTP time step wakes it); quiesce sequencer
+  (stop at a frame boundary, queued TX frames and received frames kept in the buffers or
+  drained, accept once stopped and every gate closed, deny with a reason, wake output);
+  APB time-out in the host domain (PSLVERR, interrupt cause, late answers dropped).
 - Time-stamp unit: PTP clock (48-bit seconds, 30-bit nanoseconds, 32-bit fraction) with
   atomic set, adjust, read latch and increment trim, pipelined with no long carry chain;
   PPS with programmable width or a periodic output; capture of `ptp_capture_i` into a FIFO
-  with overflow flag; TX two-step completions on `m_axis_ts_*`, one per request in
-  transmit order, the TX delay measured from per-block tags through the TX PMA FIFO and
-  gearbox (no calibration); RX time stamps from per-block gearbox positions and core-cycle
-  tags carried through the rate adapter's FIFO, in TUSER with a valid bit; ingress and
-  egress latency registers; one-step Layer-2 Sync (originTimestamp written with the egress
-  time, FCS recomputed); error completions for requesting frames that the queue manager
-  discards or the framer drops on a link fault.
+  with overflow flag; TX two-step completions on `m_axis_ts_*`, one per request in the
+  order of the frames' ends, the TX delay measured from per-block tags through the TX PMA
+  FIFO and gearbox (no calibration); RX time stamps from per-block gearbox positions and
+  core-cycle tags carried through the rate adapter's FIFO, in TUSER with a valid bit;
+  ingress and egress latency registers; one-step Layer-2 Sync (originTimestamp written
+  with the egress time's seconds and nanoseconds, its fraction of a nanosecond added to the
+  host's correctionField, the FCS, or the mCRC and final FCS, recomputed; also on the first
+  mPacket of a preemptable frame), from an early start event so that the rewrite adds no
+  cycle; error completions: the queue manager's discards (code 1) and link-fault drops
+  (code 3) in their turn, and a frame that reached the line completes at its end with code
+  0, 2 (ended with /E/: a cut-through underrun or a host error after it opened) or 5 (a
+  preempted frame's continuation lost on a link fault), with its start time.
 - APB4 register block described in SystemRDL (C header and IP-XACT generated by PeakRDL),
   PSTRB, PSLVERR on every undefined or locked address, `FEATURES` bits, `CTRL_LOCK` (set
   only, cleared by reset) over every register that must not change under traffic,
@@ -160,11 +179,11 @@ What works, each exercised by the tests named in the test plan:
 
 ## Measured results
 
-`make test` runs 226 self-checking tests (common cells, PCS transmit and receive, rate
+`make test` runs 241 self-checking tests (common cells, PCS transmit and receive, rate
 adapter, TX framer, MAC merge with the PAUSE/PFC generator, RX MAC with the MAC control
 decode, selector, time-stamp unit, statistics unit, power and control, shared buffer and
-the free-list assertion run, and 123 top-level tests in the two configurations): 219 pass
-and 7 fail, all of them listed in `dv/tests/known_failures.txt` and below. Every
+the free-list assertion run, and 134 top-level tests in the two configurations): 240 pass
+and 1 fails, listed in `dv/tests/known_failures.txt` and below. Every
 top-level test checks after its drain that every buffer cell is free again, one
 completion per timestamp request, and (loopback, random, Scapy, tail-drop and the flow
 control, statistics, receive-error and power tests) every statistics counter against the
@@ -224,8 +243,14 @@ SerDes model's bit times and the PTP clock's programmed start and increment:
 | `make test-top_gw25_ts_sweep` | 0.959 ns | 2.091 ns |
 | `make test-top_sp10_ts_sweep` | 1.000 ns | 4.165 ns |
 
-One-step Sync originTimestamp against the model: within 0.994 ns at 10G and 0.879 ns at
-25G (`make test-top_gw10_ptp_onestep test-top_gw25_ptp_onestep`). Capture error 0.37 to
+One-step Sync: originTimestamp plus the fraction added to correctionField is 0.003 to
+0.006 ns from the model's egress time at the PMA at 10G and 0.001 to 0.002 ns at 25G, over
+104 one-step Syncs each, tagged and untagged, with positive and negative host
+correctionField values and carries across beats (`make test-top_gw10_ptp_onestep
+test-top_gw25_ptp_onestep test-top_sp10_ptp_onestep`); the rewrite adds no cycle (the
+express-start and cut-through figures above are unchanged). Completions of frames that
+ended in error on the line (code 2) carry their time within 0.994 ns (10G) and 0.958 ns
+(25G) of the model (`make test-top_gw10_ptp_errcpl_ct test-top_gw25_ptp_errcpl_ct`). Capture error 0.37 to
 7.04 ns at 10G and 0.15 to 3.33 ns at 25G against bounds of -1 increment to +1 increment
 + 1 ns (`make test-top_gw10_ptp_capture test-top_gw25_ptp_capture`).
 
@@ -251,9 +276,16 @@ Power (target: every unit but the PCS and the timer gated within 64 cycles of go
 idle; a quiesce request accepted within one maximum frame time plus 100 cycles, 293 core
 cycles for 1518-octet frames): idle-to-gated worst 64 core cycles (the RX MAC; every other
 unit 57) at `PWR_IDLE_CYCLES` 56 (`make test-top_gw25_idle_gate test-top_sp10_idle_gate`);
-quiesce request to accept worst 221, mean 122.0 core cycles with the host ending its frames
-at line rate (`make test-top_gw25_quiesce_time`), but up to 361 with mid-frame traffic in
-both directions (see Known issues). Switching activity from a simulation of the gateway at 25G
+quiesce request to accept worst 141, mean 86.4 core cycles with the host ending its frames
+at line rate (`make test-top_gw25_quiesce_time`); with back-to-back traffic in both
+directions, received frames kept in the RX buffer, worst 194, mean 147.8 at 25G and worst
+208 on the sensor-port (`make test-top_gw25_pwr_quiesce_traffic
+test-top_sp10_pwr_quiesce_traffic`; 10G on the gateway: see Known issues). With a running
+schedule the selector, MAC merge, framer and statistics unit gate between entries
+(idle-to-gated worst 57 at 56), every gate-state change comes 4 core cycles after its
+entry's start with gating off and on, and the selector is clocked 5 or more cycles before
+each entry start after a gated time (`make test-top_gw25_tas_gate test-top_sp10_tas_gate`).
+Switching activity from a simulation of the gateway at 25G
 (`make activity`: VCD of `top_gw25_idle_gate`, bit toggles of each unit's nets per core
 cycle): 5,883 in a back-to-back burst and 1,200 once every gate has closed, the rest in the
 PCS, the rate adapter, the time-stamp unit and the clock nets; no power analysis was run
@@ -269,17 +301,17 @@ are counted in the top level's own cells):
 
 | unit | cells | unit | cells |
 |---|---|---|---|
-| TX queue manager (without its buffer) | 5,301 | RX classifier (without its buffer) | 9,334 |
-| TX shared buffer | 9,707 | RX shared buffer | 9,445 |
-| transmission selector | 28,512 | RX MAC | 12,431 |
+| TX queue manager (without its buffer) | 5,249 | RX classifier (without its buffer) | 9,367 |
+| TX shared buffer | 9,383 | RX shared buffer | 9,491 |
+| transmission selector | 30,097 | RX MAC | 12,951 |
 | TX MAC merge | 2,977 | rate adapter | 2,577 |
-| TX framer | 7,262 | PCS receive | 5,142 |
-| PCS transmit | 4,088 | register file | 17,408 |
-| time-stamp unit | 22,478 | APB bridge, loopback | 1,529 |
-| top level (statistics, power control, crossings) | 22,485 | **whole design** | **160,676** |
+| TX framer | 9,335 | PCS receive | 5,142 |
+| PCS transmit | 4,088 | register file | 17,469 |
+| time-stamp unit | 28,799 | APB bridge, loopback | 1,529 |
+| top level (statistics, power control, crossings) | 22,550 | **whole design** | **171,004** |
 
 Worst setup slack, sensor-port: core 286.5 ps (a reset synchronizer path; register to
-register 678.3 ps, 42 levels, from an RX reserve register into the RX buffer's queue
+register 491.8 ps, 42 levels, from an RX reserve register into the RX buffer's queue
 control), TX PMA 1082.5 ps, RX PMA 2273.5 ps, RX PCS 1121.1 ps, host 1450.2 ps; no
 unconstrained endpoint, 557 crossing endpoints all bounded. Gateway (`make
 synth-gateway`): 245,747 cells (transmission selector 54,461,
@@ -297,42 +329,24 @@ development.
 
 Failing tests (listed in `dv/tests/known_failures.txt`):
 
-- Quiesce with mid-frame traffic in both directions: the accept comes 311 to 361 core
-  cycles after the request, against the specification's one maximum frame time plus 100
-  (293): a store-and-forward frame that the host has begun is taken whole and then sent
-  before the frame boundary is reached (`top_gw10_pwr_quiesce_traffic`,
-  `top_gw25_pwr_quiesce_traffic`, `top_sp10_pwr_quiesce_traffic`). Best figure 221 with
-  the host ending its frames at line rate (`top_gw25_quiesce_time`).
-- Receive errors at the top level: every counter matches the model except the class-0 RX
-  octets queued, 520 (10G) and 579 (25G) octets below it; not analysed
-  (`top_gw10_rx_errors`, `top_gw25_rx_errors`).
-- MAC control frames that must not be acted on: one `randomize()` call with inline
-  constraints fails in Verilator's solver and the test counts it (`top_gw10_fc_rx_ignore`;
-  its pause and counter checks pass).
-- Sensor-port traffic with TX and RX reserves: host RX misses frames the reference model
-  expects accepted and delivers some it expects dropped; the model's bounds for 64-byte
-  cells are suspected, not analysed (`top_sp10_reserve`).
+- Quiesce at 10G on the gateway with mid-frame traffic in both directions: the host bus
+  outruns the line, the 64 KB TX buffer fills, and the host's frame in progress at the
+  request waits for cells that only frames sent on the line free, so more than one frame
+  leaves after the request; the accept comes up to 416 core cycles after it (382 on the
+  suite's seed, 304 to 416 on three seeds) against the one maximum frame time plus 100
+  (293) that the test applies at 10G too (`top_gw10_pwr_quiesce_traffic`). No deny,
+  nothing lost. The specification's target is for the gateway at 25G, where it is met
+  (below).
 
 Misses against the specification's targets:
 
 - Sensor-port size: the target was under 70,000 cells; `make synth-sensor-port` gives
-  160,676 (best figure, after two rounds of area work: the buffers went from about 32,000
-  cells each to about 8,000, the classifier's word FIFO moved onto register-file macros,
-  19,725 to 8,101 cells). The features added since outgrew the saving; the selector alone
-  is about 28,000 cells for 8 entries (its per-entry window closes are flops).
-- Quiesce accept time with mid-frame traffic (above).
-
-Not finished:
-
-- Time-stamp error completions with codes 2 (frame ended in error on the line) and 5
-  (preempted frame lost) are not built: such a frame's completion carries its time and
-  code 0, so there is still one completion per request. Code 4 cannot occur.
-- One-step Sync writes the egress time into originTimestamp and leaves correctionField
-  unchanged, so the fraction of a nanosecond is dropped; fragmented (START/CONT) frames
-  are not rewritten.
-- A frame over the maximum length is cut at the maximum and its FCS is not checked, so
-  every such frame counts as etherStatsOversizePkts (none as etherStatsJabbers) with the
-  maximum plus one octets.
+  171,004. Two rounds of area work took the buffers from about 32,000 cells each to about
+  8,000 and the classifier's word FIFO onto register-file macros (19,725 to 8,101 cells);
+  the features added since outgrew the saving (the one-step rewrite, the framer's end
+  events, the early egress time, the schedule wake and the RX MAC's jabber path added
+  about 10,000 cells to the 160,676 of the tree before them); the selector alone is about
+  30,000 cells for 8 entries (its per-entry window closes are flops).
 
 Known weaknesses of what is built:
 
@@ -365,19 +379,38 @@ Known weaknesses of what is built:
   row can carry the first one's time; the TX delay can be stale for up to two 64-pull
   windows after a FIFO recentre or a core-only reset; PPS lags the second by 2 to 3
   increments; a full completion FIFO drops completions (flagged LOST on the next);
-  completions of different classes come in event order, not host order (the host matches
-  them by ID); no test makes a link-fault drop and a queue-manager discard arrive in the
-  same cycle.
+  completions come in the order of the frames' ends (errors of codes 1 and 3 in their
+  turn), not host order (the host matches them by ID); no test makes a link-fault drop and
+  a queue-manager discard arrive in the same cycle; nothing bounds how long a held
+  completion waits (a preempted frame whose final end never came would hold it); the
+  framer's idle has no term of its own for end events in flight (by reasoning they are
+  covered by the /T/ word or the discarded beats still in the framer; no checker asserts
+  it); `top_gw10_mm_loopback` once reported a completion out of order in a build that was
+  not kept and passed on rebuild and on 12 other seeds (not analysed); `tsu_smoke` lost its
+  periodic PPS pulses once when its random draws changed (passes as committed; not
+  analysed). One-step Sync on a preemptable class is checked by the framer unit test only;
+  a set or adjust of the clock within 3 cycles of a frame's start makes its one-step time
+  and its completion differ by the step; a frame that matches the one-step header rule but
+  is shorter than a Sync has octets rewritten at the field positions; a host
+  correctionField within 2^16 of the positive maximum wraps.
 - Statistics: an RX PCS reset without a core reset adds one wrapped PCS difference; bad
   starts are not counted in any register; the RX MAC keeps its own 32-bit frame counters
   for its unit tests (they are not in the register map).
-- Power: with `TAS_CTRL.ENABLE` set the selector, the MAC merge and the framer are never
-  gated, so a quiesce request is denied at `PWR_QSC_LIMIT`; likewise while MAC merge
-  verification runs, and while a host does not take its received frames (the classifier
-  stays clocked); a register access opens every clock gate, so `PWR_STATUS.GATED` reads 0
-  when read; the RX wake margin is derived on the unit page, not measured; the latency
-  figures above are measured with gating off (the first frame after a gated period sees
-  about 5 more core cycles).
+- Power: while MAC merge verification runs the merge stays clocked, and while a host does
+  not take its received frames the classifier does (outside a quiesce), so a quiesce
+  request is then denied at `PWR_QSC_LIMIT`; likewise after a PTP time step until the
+  schedule restarts; shapers whose credits move keep the selector clocked. The RX MAC's
+  RX-activity hold can end up to 8 cycles after its own idle, so at `PWR_IDLE_CYCLES` 56 it
+  can be gated 65 cycles after going idle (by reasoning; the tests with traffic run at 48,
+  the idle-gate tests measure 64 at 56). The schedule wake margin assumes a PTP increment
+  of about one core period. A frame that reaches the framer after the guard band's line
+  model has emptied could pass while the selector is gated, and a gate closing on it would
+  not be counted in `TAS_OVERRUNS`; a frame held at an engine through a quiesce leaves at
+  the release without a new window check; received frames kept during a quiesce count
+  toward the XOFF thresholds (no test runs flow-control TX during a quiesce); while
+  quiesced a unit re-gates after one idle cycle after a wake. The RX wake margin is
+  derived on the unit page, not measured; the latency figures above are measured with
+  gating off (the first frame after a gated period sees about 5 more core cycles).
 - Rate adapter: to avoid an overflow when every minimum gap ends with a lone ordered set,
   the idle column after a /T/ may be deleted when an ordered set follows and the FIFO is
   near full, a deliberate departure from the Clause 49 deletion rule (documented on the
@@ -385,8 +418,10 @@ Known weaknesses of what is built:
   still overflows with the RX clock faster. Frames in the up to 128 columns after the last
   local fault sequence become idle. The read-side checker's interface-contract bounds
   were not tried against planted faults.
-- RX MAC: with FCS strip on, frames of 4 octets or fewer keep their octets, and frames cut
-  at the maximum length are stripped too.
+- RX MAC: the last beat of a frame over the maximum waits for the frame's end on the line
+  (a line that never sends a control character holds it); with FCS strip a preemptable
+  frame of 4 octets or fewer keeps its octets; only express frames are tested over the
+  maximum; no test makes a link fault while a cut frame's last beat waits.
 - PCS receive: the unused bits of block types 0x33 and 0x66 and beside /T/ are not checked.
   `rx_pma_signal_ok_i` passes two synchronizers in series. A stopped RX clock and an RX PCS
   held in reset both report as `RX_CLK_STOP`.
@@ -398,13 +433,24 @@ Known weaknesses of what is built:
   fires at 233 ns on seeds 4, 208 and 301 of some tests, and the rate adapter FIFO checker
   at 48 ns on seeds 126 and 130 (silicon flops reset asynchronously); the suite's seeds
   avoid them. The top-level tests keep assertions off until every clock has had 8 edges in
-  reset.
+  reset. The reference model's lower bound on the RX cells a class holds allows 8 words
+  that a back-pressured host may take while a frame crosses to the buffer (an estimate,
+  not a derived bound), and the model ignores the RX reserve rule; `top_sp10_reserve` so
+  leaves most of its drops undecided, and `top_gw10_reserve` on seed 3 (not the suite's)
+  fails its own check that the TX reserves decided at least once. Some sequence items
+  still use `dist` constraints, which Verilator fixes before solving. The register tests
+  write and read back each field, so they cannot see two offsets aliased to one register;
+  the PAUSE-mode generator is not tested with an XOFF change while a pause frame is sent.
+  Two mutants are waived as equivalent by argument (m12, m28 in `dv/mutants/mutants.tsv`),
+  not by an eqy proof (it did not finish). Code coverage counts procedural blocks only
+  (continuous assignments are not measured) and has no condition coverage; a test that
+  ends in `$fatal` writes no coverage data.
 - Code: the RX MAC has two unit bench tops (`tb_rxmac`, `tb_rxmac_mpkt`) instantiating the
   same unit with different interfaces; the unit bench tops repeat their test-selection and
   watchdog boilerplate; the ASAP7 `vg_ram_1p` and `vg_ram_2c` wrappers share their
   macro-tiling scaffolding; `vg_pwr_regs` (about 930 lines, mostly ports and sub-block
   wiring) and the structural top level are not split.
 
-Checks not run: place and route (`make pnr`, not run with the new SDC either), hold at the
-fast corner, code coverage of lines and branches (`make top-coverage` merges the
-covergroup data only), and the planted-fault (mutant) campaign.
+Checks not run: the layout of the whole sensor-port configuration unit by unit (`make
+pnr`: PNRUNITS), hence no gate-level simulation of its netlist; the power report of the
+whole block (the layout gives one per unit at the flow's default activity only).
