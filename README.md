@@ -287,9 +287,10 @@ entry's start with gating off and on, and the selector is clocked 5 or more cycl
 each entry start after a gated time (`make test-top_gw25_tas_gate test-top_sp10_tas_gate`).
 Switching activity from a simulation of the gateway at 25G
 (`make activity`: VCD of `top_gw25_idle_gate`, bit toggles of each unit's nets per core
-cycle): 5,883 in a back-to-back burst and 1,200 once every gate has closed, the rest in the
-PCS, the rate adapter, the time-stamp unit and the clock nets; no power analysis was run
-(it needs the layout).
+cycle): 6,140 in a back-to-back burst and 1,300 once every gate has closed, the rest in the
+PCS, the rate adapter, the time-stamp unit and the clock nets. No power analysis of the
+block was run: the layout's power reports per unit use the flow's default activity, not
+this simulation's.
 
 Synthesis (`make synth`: Yosys onto ASAP7 RVT cells and the platform's RAM and
 register-file macros, OpenSTA at the slow corner SS 0.63 V 100 C, clocks core 2560 ps, PMA
@@ -321,9 +322,21 @@ classifier's word FIFO into the RX buffer's queue control), TX PMA 1082.5 ps, RX
 2273.5 ps, RX PCS 1121.1 ps, host 1450.2 ps; no unconstrained endpoint, 563 crossing
 endpoints all bounded. Both configurations pass the target's slack check.
 
-The layout (`make pnr`) was not run, so these are not sign-off figures; the per-unit
-`make synth-units` figures on the unit pages were measured unit by unit during
-development.
+Layout (`make pnr PNR_UNIT=<unit>`: the stock OpenROAD flow on one sensor-port unit with
+its unit SDC, 40 % utilization; `syn/pnr_check.sh` fails on a router DRC violation or a
+negative setup or hold slack at the slow (WC) or fast (BC) corner):
+
+| unit | cells after layout | router DRC | setup WNS (WC) | hold WNS | result |
+|---|---|---|---|---|---|
+| PCS transmit (`pcs_tx`) | 4,844 | 0 | 1169.4 ps | 8.7 ps | pass |
+| PCS receive (`pcs_rx`) | 5,935 | 0 | 1276.9 ps | 27.6 ps | pass |
+| rate adapter (`rxra`) | 3,363 | 0 | 1404.2 ps | 2.3 ps | pass |
+| TX MAC merge (`txmm`) | 3,954 | 0 | 1183.3 ps | 36.2 ps | pass |
+| TX queue manager (`txq`) | - | - | - | - | fails: global routing congestion |
+PNRMORE
+The other units were not laid out (see Known issues); the synthesis figures above are
+therefore not sign-off figures, and the per-unit `make synth-units` figures on the unit
+pages were measured unit by unit during development.
 
 ## Known issues
 
@@ -452,5 +465,6 @@ Known weaknesses of what is built:
   wiring) and the structural top level are not split.
 
 Checks not run: the layout of the whole sensor-port configuration unit by unit (`make
-pnr`: PNRUNITS), hence no gate-level simulation of its netlist; the power report of the
-whole block (the layout gives one per unit at the flow's default activity only).
+pnr`): four units pass it, the TX queue manager fails global routing with congestion at
+40 % utilization (one attempt, not analysed), and the other units were not run (the layout takes up to an hour per unit);
+hence no gate-level simulation of the netlist, and no power report of the whole block.
