@@ -132,6 +132,9 @@ synth-units:
 # unit SDC and sensor-port parameters. Results in build/pnr/; syn/pnr_check.sh then fails on
 # a router DRC violation or a negative setup or hold slack at either corner.
 .PHONY: pnr pnr-flow
+# Core utilization of a unit whose global routing overflows at the flow's 40 % (the TX
+# queue manager: GRT-0116, congestion after global routing).
+pnr_util_txq := 30
 pnr:
 	@$(MAKE) --no-print-directory SYN_CFG=sensor_port pnr-flow
 
@@ -140,6 +143,7 @@ pnr-flow:
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config_sensor_port.mk \
 	  WORK_HOME=$(CURDIR)/$(BUILD)/pnr $(if $(PNR_UNIT),VG_UNIT=$(PNR_UNIT) \
 	  VG_UNIT_TOP=$(syn_top_$(PNR_UNIT)) "VG_UNIT_FLISTS=$(call syn_f,$(PNR_UNIT))" \
-	  "VG_UNIT_PARAMS=$(subst =, ,$(syn_par_$(PNR_UNIT)))")
+	  "VG_UNIT_PARAMS=$(subst =, ,$(syn_par_$(PNR_UNIT)))" \
+	  $(if $(pnr_util_$(PNR_UNIT)),VG_UNIT_UTIL=$(pnr_util_$(PNR_UNIT))))
 	@syn/pnr_check.sh $(or $(PNR_UNIT),vg_mac_top) \
 	  $(BUILD)/pnr/logs/asap7/vg_sensor_port$(if $(PNR_UNIT),_$(PNR_UNIT))/base

@@ -315,15 +315,15 @@ Worst setup slack, sensor-port: core 286.5 ps (a reset synchronizer path; regist
 register 491.8 ps, 42 levels, from an RX reserve register into the RX buffer's queue
 control), TX PMA 1082.5 ps, RX PMA 2273.5 ps, RX PCS 1121.1 ps, host 1450.2 ps; no
 unconstrained endpoint, 557 crossing endpoints all bounded. Gateway (`make
-synth-gateway`): 245,747 cells (transmission selector 54,461,
-TX buffer 33,034, RX buffer 36,353, register file 24,129, time-stamp unit 22,043); worst
-setup slack core 286.5 ps (register to register 304.5 ps, 45 levels, from the RX
-classifier's word FIFO into the RX buffer's queue control), TX PMA 1082.5 ps, RX PMA
-2273.5 ps, RX PCS 1121.1 ps, host 1450.2 ps; no unconstrained endpoint, 563 crossing
-endpoints all bounded. Both configurations pass the target's slack check.
+synth-gateway`): 254,129 cells (transmission selector 55,029, TX buffer 32,669, RX buffer
+35,989, register file 24,039, time-stamp unit 27,949); worst setup slack core 286.5 ps
+(register to register 347.9 ps, 44 levels, from the selector's picked class into the TX
+buffer's admission count), TX PMA 1082.5 ps, RX PMA 2273.5 ps, RX PCS 1121.1 ps, host
+1450.2 ps; no unconstrained endpoint, 563 crossing endpoints all bounded. Both
+configurations pass the target's slack check.
 
 Layout (`make pnr PNR_UNIT=<unit>`: the stock OpenROAD flow on one sensor-port unit with
-its unit SDC, 40 % utilization; `syn/pnr_check.sh` fails on a router DRC violation or a
+its unit SDC, 40 % utilization unless the unit sets its own; `syn/pnr_check.sh` fails on a router DRC violation or a
 negative setup or hold slack at the slow (WC) or fast (BC) corner):
 
 | unit | cells after layout | router DRC | setup WNS (WC) | hold WNS | result |
