@@ -250,7 +250,8 @@ correctionField values and carries across beats (`make test-top_gw10_ptp_onestep
 test-top_gw25_ptp_onestep test-top_sp10_ptp_onestep`); the rewrite adds no cycle (the
 express-start and cut-through figures above are unchanged). Completions of frames that
 ended in error on the line (code 2) carry their time within 0.994 ns (10G) and 0.958 ns
-(25G) of the model (`make test-top_gw10_ptp_errcpl_ct test-top_gw25_ptp_errcpl_ct`). Capture error 0.37 to
+(25G) of the model (`make test-top_gw10_ptp_errcpl_ct test-top_gw25_ptp_errcpl_ct`).
+Capture error 0.37 to
 7.04 ns at 10G and 0.15 to 3.33 ns at 25G against bounds of -1 increment to +1 increment
 + 1 ns (`make test-top_gw10_ptp_capture test-top_gw25_ptp_capture`).
 
@@ -323,7 +324,8 @@ buffer's admission count), TX PMA 1082.5 ps, RX PMA 2273.5 ps, RX PCS 1121.1 ps,
 configurations pass the target's slack check.
 
 Layout (`make pnr PNR_UNIT=<unit>`: the stock OpenROAD flow on one sensor-port unit with
-its unit SDC, 40 % utilization unless the unit sets its own; `syn/pnr_check.sh` fails on a router DRC violation or a
+its unit SDC, 40 % utilization unless the unit sets its own; `syn/pnr_check.sh` fails on
+a router DRC violation or a
 negative setup or hold slack at the slow (WC) or fast (BC) corner):
 
 | unit | cells after layout | router DRC | setup WNS (WC) | hold WNS | result |
@@ -466,5 +468,6 @@ Known weaknesses of what is built:
 
 Checks not run: the layout of the whole sensor-port configuration unit by unit (`make
 pnr`): four units pass it, the TX queue manager fails global routing with congestion at
-40 % utilization (one attempt, not analysed), and the other units were not run (the layout takes up to an hour per unit);
+40 % utilization (one attempt, not analysed), and the other units were not run (the
+layout takes up to an hour per unit);
 hence no gate-level simulation of the netlist, and no power report of the whole block.
