@@ -1609,15 +1609,12 @@ Measured (seeds of ``dv/tests/top/top.mk``):
 * ``make test-top_gw10_pwr_quiesce_traffic test-top_gw25_pwr_quiesce_traffic
   test-top_sp10_pwr_quiesce_traffic`` (back-to-back long frames in both directions,
   SerDes loopback, six requests with ``QSC_DRAIN`` 0 and two with 1 per run): with
-  ``QSC_DRAIN`` 0 at 25G worst 213, mean 160.3 core cycles, sensor-port worst 260, mean
-  187.2 (target 293), received frames kept in the RX buffer at 5 and 6 of the 6 accepts;
-  at 10G on the gateway worst 382, mean 224.3: fails (3 of 6 over the target; the host
-  bus outruns the line, the TX buffer is full and the host's frame in progress waits for
+  ``QSC_DRAIN`` 0 at 25G worst 194, mean 147.8 core cycles, sensor-port worst 208, mean
+  148.8 (target 293), received frames kept in the RX buffer at 6 and 5 of the 6 accepts;
+  at 10G on the gateway worst 300, mean 166.8: fails (over the target; the host bus
+  outruns the line, the TX buffer is full and the host's frame in progress waits for
   cells that only frames sent on the line free), no deny. With ``QSC_DRAIN`` 1 (no
-  target) worst 7659 (10G), 5025 (25G), 646 (sensor-port). The same tests on two more
-  seeds each (run by hand, not in the suite): 25G worst 223 and 154 (seeds 1419, 2419),
-  sensor-port 226 and 252 (1420, 2420), both pass; 10G first misses at 352 and 416
-  (1418, 2418).
+  target) worst 7819 (10G), 4970 (25G), 655 (sensor-port).
 
 Quiesce racing with a PFC pause, with traffic in both directions and with a wake event is
 run by the top_*_pwr_quiesce_* tests (flow control, statistics and power section). Not

@@ -566,15 +566,14 @@ top-level tests ``top_gw25_idle_gate``, ``top_sp10_idle_gate``,
 ``top_gw25_quiesce_time``, ``top_gw25_tas_gate``, ``top_sp10_tas_gate`` and
 ``top_gw25_tas_gate_long`` pass. Measured: idle-to-gated worst 64 core cycles (RX MAC at
 ``PWR_IDLE_CYCLES`` 56), 57 for the other units (``make test-top_gw25_idle_gate``; target
-64); quiesce request to accept worst 153 core cycles against 293 (one 1518-octet frame
+64); quiesce request to accept worst 141 core cycles against 293 (one 1518-octet frame
 time plus 100; ``make test-top_gw25_quiesce_time``), and with back-to-back traffic in
-both directions, received frames kept, worst 213 at 25G and 260 on the sensor-port
+both directions, received frames kept, worst 194 at 25G and 208 on the sensor-port
 (``make test-top_gw25_pwr_quiesce_traffic test-top_sp10_pwr_quiesce_traffic``, which
-also run ``QSC_DRAIN`` set). ``top_gw10_pwr_quiesce_traffic`` fails with a worst of 382:
+also run ``QSC_DRAIN`` set). ``top_gw10_pwr_quiesce_traffic`` fails with a worst of 300:
 at 10G the gateway's host bus fills the TX buffer, and the host's frame in progress
 then waits for cells that only the frames sent on the line free (the hold is lifted for
-them), so more than one frame leaves after the request. The test plan gives the figures
-of two more seeds.
+them), so more than one frame leaves after the request.
 
 Gating with a running schedule (``make test-top_gw25_tas_gate``, 25G clocks, 16 entries;
 ``make test-top_sp10_tas_gate``, 10G clocks, 8 entries): every gate-state change comes 4

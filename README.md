@@ -347,10 +347,9 @@ Failing tests (listed in `dv/tests/known_failures.txt`):
 - Quiesce at 10G on the gateway with mid-frame traffic in both directions: the host bus
   outruns the line, the 64 KB TX buffer fills, and the host's frame in progress at the
   request waits for cells that only frames sent on the line free, so more than one frame
-  leaves after the request; the accept comes up to 416 core cycles after it (382 on the
-  suite's seed, 304 to 416 on three seeds) against the one maximum frame time plus 100
-  (293) that the test applies at 10G too (`top_gw10_pwr_quiesce_traffic`). No deny,
-  nothing lost. The specification's target is for the gateway at 25G, where it is met
+  leaves after the request; the accept comes up to 300 core cycles after it (worst of 6,
+  mean 166.8, `make test-top_gw10_pwr_quiesce_traffic`) against the one maximum frame time
+  plus 100 (293) that the test applies at 10G too. No deny, nothing lost. The specification's target is for the gateway at 25G, where it is met
   (below).
 
 Misses against the specification's targets:
