@@ -334,8 +334,9 @@ negative setup or hold slack at the slow (WC) or fast (BC) corner):
 | PCS receive (`pcs_rx`) | 5,935 | 0 | 1276.9 ps | 27.6 ps | pass |
 | rate adapter (`rxra`) | 3,363 | 0 | 1404.2 ps | 2.3 ps | pass |
 | TX MAC merge (`txmm`) | 3,954 | 0 | 1183.3 ps | 36.2 ps | pass |
+| TX framer (`txfr`) | 10,094 | 0 | 497.3 ps | 28.0 ps | pass |
 | TX queue manager (`txq`) | - | - | - | - | fails: global routing congestion |
-PNRMORE
+
 The other units were not laid out (see Known issues); the synthesis figures above are
 therefore not sign-off figures, and the per-unit `make synth-units` figures on the unit
 pages were measured unit by unit during development.
@@ -466,7 +467,7 @@ Known weaknesses of what is built:
   wiring) and the structural top level are not split.
 
 Checks not run: the layout of the whole sensor-port configuration unit by unit (`make
-pnr`): four units pass it, the TX queue manager fails global routing with congestion at
+pnr`): five units pass it, the TX queue manager fails global routing with congestion at
 40 % utilization (one attempt, not analysed), and the other units were not run (the
 layout takes up to an hour per unit);
 hence no gate-level simulation of the netlist, and no power report of the whole block.
