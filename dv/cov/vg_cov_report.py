@@ -204,7 +204,8 @@ def main():
     for path, (lines, _b) in sorted(records.items()):
         if path in excluded_files or lines or not path.endswith(".v"):
             continue
-        if any(w.startswith("always") for w in " ".join(src_cache[path]).split()):
+        code = " ".join(line.split("//", 1)[0] for line in src_cache[path])
+        if any(w.startswith("always") for w in code.split()):
             fail("%s has no coverage point (not simulated by any test, not excluded)" % path)
         assigns_only.append(path)
 
