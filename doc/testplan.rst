@@ -1824,29 +1824,29 @@ is listed by the report), and the conditions inside an expression are not split
 (no condition or expression coverage). A test of ``dv/tests/known_failures.txt`` ends in
 ``$fatal``, which writes no data: the report names it and counts nothing from it.
 
-Measured (``make COVERAGE=1 JOBS=2 TEST_JOBS=2 test``, then ``make coverage``, on this
-tree): 219 tests passed with data, the 7 known failing tests left none. Lines and branches
-of ``rtl/`` hit, after the exclusions:
+Measured (``make COVERAGE=1 test``, then ``make coverage``, on this tree, as CI runs it):
+240 tests passed with data, the 1 known failing test left none. Lines and branches of
+``rtl/`` hit, after the exclusions:
 
 ========  =====  =====  =======  ========  =====  ========
 unit      lines  hit    line %   branches  hit    branch %
 ========  =====  =====  =======  ========  =====  ========
 buf       634    629    99.2     749       742    99.1
 common    261    261    100.0    295       295    100.0
-pcs_rx    354    353    99.7     403       402    99.8
+pcs_rx    354    354    100.0    403       403    100.0
 pcs_tx    296    294    99.3     340       335    98.5
-pwr       1145   1145   100.0    1078      1077   99.9
-rxcb      350    350    100.0    325       325    100.0
-rxmac     716    716    100.0    849       849    100.0
+pwr       1199   1199   100.0    1108      1107   99.9
+rxcb      352    352    100.0    327       327    100.0
+rxmac     774    774    100.0    921       920    99.9
 rxra      263    263    100.0    310       310    100.0
 stat      408    408    100.0    470       469    99.8
-top       11     11     100.0    2         2      100.0
-tsu       414    414    100.0    467       467    100.0
-txfr      479    477    99.6     550       548    99.6
+top       0      0      100.0    0         0      100.0
+tsu       460    460    100.0    524       524    100.0
+txfr      536    534    99.6     619       617    99.7
 txmm      333    333    100.0    397       397    100.0
-txq       337    337    100.0    334       334    100.0
-txsel     751    750    99.9     921       917    99.6
-total     6752   6741   99.8     7490      7469   99.7
+txq       339    339    100.0    336       336    100.0
+txsel     780    779    99.9     955       951    99.6
+total     6989   6979   99.9     7754      7733   99.7
 ========  =====  =====  =======  ========  =====  ========
 
 Every unit meets the target; ``dv/cov/vg_cov_misses.txt`` lists none. Exclusions: the
@@ -1854,25 +1854,21 @@ three ASAP7 wrappers (files) and four constant functions evaluated at elaboratio
 (``crc_matrix`` of the CRC-32 network, 16 lines; ``crc_word`` of the RX MAC's mCRC
 residue, 8; ``pcp_map_reset`` and ``prio_class_reset`` of the reset values of the PCP and
 PFC priority maps, 6 each). The uncovered regions, all of them (the report lists up to
-20; there are 7, 11 lines):
+20; there are 6, 10 lines):
 
 * ``rtl/buf/vg_buf_rd.v`` 398-400 (3 lines) and ``rtl/buf/vg_buf_qctl.v`` 313-314 (2):
   buffer read-side and queue-control paths no test reaches;
-* ``rtl/txfr/vg_txfr_slot.v`` 333-334, ``rtl/pcs_rx/vg_pcs_rx_dec.v`` 375,
+* ``rtl/txfr/vg_txfr_slot.v`` 333-334,
   ``rtl/pcs_tx/vg_pcs_tx_gbx.v`` 98, ``rtl/pcs_tx/vg_pcs_tx_top.v`` 151: ``default`` arms
   of state cases whose states are all named; not excluded, since no assertion proves them
   unreachable;
 * ``rtl/txsel/vg_txsel_slope.v`` 166: a saturation of the shaper slope step.
 
-Cover points from the same data: of 203 covergroup bins, 138 hit and 65 never hit: the
-16 receive error kinds of ``vg_cg_rx_err`` with their DELIVER_BAD cross (50 bins) and
-``vg_cg_fsp``'s ``ctrl_not_acted``, ``ctrl_unsup`` (sampled by the known failing
-``top_gw10_rx_errors``, ``top_gw25_rx_errors`` and ``top_gw10_fc_rx_ignore``, which leave
-no data), ``deny_disabled`` and ``local_fault`` (not analysed); the TX-line cross bins of
-block types 0x2d, 0x4b and 0x66 (hit on the RX line); the class-by-line cross bins of
-classes 1 to 7 (the line monitor's frames carry class 0); ``bcast_off`` crossed with not
-delivered. Of the bound checkers' 7
-cover properties, ``vg_pwr_apb_chk.c_late_answer`` (an APB answer after the time-out:
+Cover points from the same data: of 203 covergroup bins, 192 hit and 11 never hit: the
+TX-line cross bins of block types 0x2d, 0x4b and 0x66 (hit on the RX line); the
+class-by-line cross bins of classes 1 to 7 (the line monitor's frames carry class 0);
+``bcast_off`` crossed with automatic delivery. Of the bound checkers' 9
+cover properties 7 are hit; ``vg_pwr_apb_chk.c_late_answer`` (an APB answer after the time-out:
 the core clock never stops in the top-level bench) and
 ``vg_pwr_regs_chk.c_rsp_backpressure`` were never hit.
 

@@ -189,7 +189,18 @@ completion per timestamp request, and (loopback, random, Scapy, tail-drop and th
 control, statistics, receive-error and power tests) every statistics counter against the
 reference model through the register window.
 `make formal` proves the checker properties of the round-robin arbiter, the synchronous
-FIFO, the pulse synchronizer and the buffer's free-cell list (16 cells) by k-induction.
+FIFO, the pulse synchronizer and the buffer's free-cell list (16 cells) by k-induction
+(six proofs, each with a time-out; an undecided proof fails).
+
+Code coverage (`make COVERAGE=1 test` then `make coverage`; Verilator line and branch
+coverage of `rtl/`, every exclusion with its reason in `dv/cov/vg_cov_exclude.txt`): 99.9 %
+of lines (6,979 of 6,989) and 99.7 % of branches (7,733 of 7,754), every unit at 98.5 %
+or more against the target of 90 %; 192 of the test plan's 203 covergroup bins hit (the
+missed ones: three TX block types on the line, frames of classes 1 to 7 on the line side,
+broadcast filtering off with an automatic delivery), and 7 of 9 checker cover properties.
+The uncovered lines are listed by the report (six regions of one to three lines).
+
+MUTANTS_PARAGRAPH
 
 Throughput: gateway configuration, SerDes loopback, TX and RX at once, back-to-back frames
 with the minimum average gap of 12 octets, measured by `make sim` (test
@@ -335,7 +346,7 @@ negative setup or hold slack at the slow (WC) or fast (BC) corner):
 | rate adapter (`rxra`) | 3,363 | 0 | 1404.2 ps | 2.3 ps | pass |
 | TX MAC merge (`txmm`) | 3,954 | 0 | 1183.3 ps | 36.2 ps | pass |
 | TX framer (`txfr`) | 10,094 | 0 | 497.3 ps | 28.0 ps | pass |
-| TX queue manager (`txq`) | - | - | - | - | fails: global routing congestion |
+| TX queue manager with its buffer (`txq`, 30 %) | 20,387 | 0 | 481.1 ps | 15.7 ps | pass |
 
 The other units were not laid out (see Known issues); the synthesis figures above are
 therefore not sign-off figures, and the per-unit `make synth-units` figures on the unit
@@ -467,7 +478,8 @@ Known weaknesses of what is built:
   wiring) and the structural top level are not split.
 
 Checks not run: the layout of the whole sensor-port configuration unit by unit (`make
-pnr`): five units pass it, the TX queue manager fails global routing with congestion at
-40 % utilization (one attempt, not analysed), and the other units were not run (the
-layout takes up to an hour per unit);
-hence no gate-level simulation of the netlist, and no power report of the whole block.
+pnr`): six units pass it (the TX queue manager at 30 % utilization after its global
+routing overflowed at 40 %), and the selector, the time-stamp unit, the RX MAC, the RX
+classifier and buffer, the register file and the APB bridge were not laid out (up to an
+hour per unit); hence no gate-level simulation of the netlist, and no power report of the
+whole block.
