@@ -481,5 +481,5 @@ Known weaknesses of what is built:
 Checks not run: the layout of the whole sensor-port configuration unit by unit (`make
 pnr`): seven units pass it (the TX queue manager at 30 % utilization after its global
 routing overflowed at 40 %), and the selector, the time-stamp unit, the RX MAC, the RX
-classifier and buffer and the register file were not laid out (up to an hour per unit); hence no gate-level simulation of the netlist, and no power report of the
-whole block.
+classifier and buffer and the register file were not laid out (up to an hour per unit);
+hence no gate-level simulation of the netlist, and no power report of the whole block.
