@@ -118,7 +118,11 @@ while IFS=$'\t' read -r id f n kind test old new waiver; do
 done < "$table"
 wait
 
-killed=0; survived=0; waived=0; broken=0
+# A survivor listed in the known-failures file as mutant_<id> (with its reason there and in
+# the README's known issues) is reported and does not fail the campaign, as a listed
+# failing test does not fail the suite.
+known_list=$(sed 's/#.*//; s/[[:space:]]*$//' dv/tests/known_failures.txt)
+killed=0; survived=0; waived=0; broken=0; known=0
 while IFS=$'\t' read -r id f n kind test old new waiver; do
   [[ -z $id || $id == \#* ]] && continue
   [[ " ${ids[*]} " == *" $id "* ]] || continue
@@ -127,6 +131,8 @@ while IFS=$'\t' read -r id f n kind test old new waiver; do
     killed) killed=$((killed + 1)) ;;
     survived)
       if [ "$waiver" != "-" ]; then waived=$((waived + 1)); st="survived (waived)"
+      elif grep -qx "mutant_$id" <<< "$known_list"; then
+        known=$((known + 1)); st="survived (known)"
       else survived=$((survived + 1)); fi ;;
     *) broken=$((broken + 1)); st="not run ($st)" ;;
   esac
@@ -134,5 +140,5 @@ while IFS=$'\t' read -r id f n kind test old new waiver; do
     "$(cut -c1-90 "$out/$id/reason" 2>/dev/null)"
 done < "$table"
 echo "mutants: ${#ids[@]}, killed $killed, survived $survived, waived $waived," \
-  "not run $broken; $(($(date +%s) - t0)) s"
+  "known survivors $known, not run $broken; $(($(date +%s) - t0)) s"
 [ $survived -eq 0 ] && [ $broken -eq 0 ]

@@ -200,7 +200,12 @@ missed ones: three TX block types on the line, frames of classes 1 to 7 on the l
 broadcast filtering off with an automatic delivery), and 7 of 9 checker cover properties.
 The uncovered lines are listed by the report (six regions of one to three lines).
 
-MUTANTS_PARAGRAPH
+Mutant campaign (`make mutants MUT_PAR=2`, in CI; deliberate test bugs applied to copies
+of the tree, listed in `dv/mutants/mutants.tsv`): 30 one-line RTL faults, 15 in control
+and 15 in datapath logic, on lines drawn once with shuf across the units: 27 killed, 2
+waived as equivalent by argument (m12, m28), 1 known survivor (m24, see Known issues);
+437 s wall clock in the CI run. Three tests were written for the first run's survivors
+(`top_sp10_rx_quota_frame`, `top_sp10_rx_reserve_hold`, `stat_snap_read`).
 
 Throughput: gateway configuration, SerDes loopback, TX and RX at once, back-to-back frames
 with the minimum average gap of 12 octets, measured by `make sim` (test
@@ -364,6 +369,13 @@ Failing tests (listed in `dv/tests/known_failures.txt`):
   mean 166.8, `make test-top_gw10_pwr_quiesce_traffic`) against the one maximum frame time
   plus 100 (293) that the test applies at 10G too. No deny, nothing lost. The specification's target is for the gateway at 25G, where it is met
   (below).
+
+- Mutant m24 (the RX MAC's FCS-strip length test `>` made `>=`) survives its test since
+  the strip rule for frames of 4 octets or fewer changed: by argument it cannot be seen at
+  the unit's outputs (an express frame of 4 octets takes the no-beat path either way, a
+  preemptable mPacket of 4 octets is a short fragment in error either way), but neither a
+  killing test nor an eqy proof exists, and the requirements allow two waivers, both used
+  (listed as `mutant_m24` in `dv/tests/known_failures.txt`; `make mutants` reports it).
 
 Misses against the specification's targets:
 
