@@ -353,6 +353,7 @@ negative setup or hold slack at the slow (WC) or fast (BC) corner):
 | TX framer (`txfr`) | 10,094 | 0 | 497.3 ps | 28.0 ps | pass |
 | TX queue manager with its buffer (`txq`, 30 %) | 20,387 | 0 | 481.1 ps | 15.7 ps | pass |
 | APB bridge (`pwr_apb`) | 1,844 | 0 | 1515.4 ps | 28.5 ps | pass |
+| RX MAC (`rxmac`) | 14,596 | 0 | 670.3 ps | 34.9 ps | pass |
 
 The other units were not laid out (see Known issues); the synthesis figures above are
 therefore not sign-off figures, and the per-unit `make synth-units` figures on the unit
@@ -491,7 +492,7 @@ Known weaknesses of what is built:
   wiring) and the structural top level are not split.
 
 Checks not run: the layout of the whole sensor-port configuration unit by unit (`make
-pnr`): seven units pass it (the TX queue manager at 30 % utilization after its global
-routing overflowed at 40 %), and the selector, the time-stamp unit, the RX MAC, the RX
-classifier and buffer and the register file were not laid out (up to an hour per unit);
+pnr`): eight units pass it (the TX queue manager at 30 % utilization after its global
+routing overflowed at 40 %), and the selector, the time-stamp unit, the RX classifier and
+buffer and the register file were not laid out (up to an hour per unit);
 hence no gate-level simulation of the netlist, and no power report of the whole block.
