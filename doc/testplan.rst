@@ -1775,7 +1775,7 @@ octets is a short fragment in error either way; by that argument it cannot be se
 unit's outputs, but with both waivers used it is listed as a known failure
 (``mutant_m24`` in ``dv/tests/known_failures.txt``), which the runner reports as
 "survived (known)" without failing the campaign, until a test or an eqy proof settles it.
-437 s wall clock in that CI run (MUT_PAR=2, the suite's builds done).
+446 s wall clock in that CI run (MUT_PAR=2, the suite's builds done).
 ``make mutants MUT_SET=unit`` runs the 21 unit-bench mutants alone.
 
 Code coverage

@@ -67,7 +67,8 @@ SystemRDL) systemrdl-compiler 1.33.0, peakrdl-cheader 1.1.0 and peakrdl-ipxact 3
 (`sw/regmap/requirements.txt`). `.ci/run` installs the packages, checks that the generated
 register files are up to date and that the driver compiles (`make regs-check`), and runs
 lint, elab, the formal proofs, the test suite once with code coverage
-(`make COVERAGE=1 test`: the test command), the coverage report and the mutant campaign.
+(`make COVERAGE=1 test`: the test command), the coverage report and the mutant campaign;
+it passes in a fresh clone with an empty HOME in about 30 minutes on this 8-core machine.
 
 ## Features
 
@@ -204,7 +205,7 @@ Mutant campaign (`make mutants MUT_PAR=2`, in CI; deliberate test bugs applied t
 of the tree, listed in `dv/mutants/mutants.tsv`): 30 one-line RTL faults, 15 in control
 and 15 in datapath logic, on lines drawn once with shuf across the units: 27 killed, 2
 waived as equivalent by argument (m12, m28), 1 known survivor (m24, see Known issues);
-437 s wall clock in the CI run. Three tests were written for the first run's survivors
+446 s wall clock in the CI run. Three tests were written for the first run's survivors
 (`top_sp10_rx_quota_frame`, `top_sp10_rx_reserve_hold`, `stat_snap_read`).
 
 Throughput: gateway configuration, SerDes loopback, TX and RX at once, back-to-back frames
