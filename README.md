@@ -68,7 +68,7 @@ SystemRDL) systemrdl-compiler 1.33.0, peakrdl-cheader 1.1.0 and peakrdl-ipxact 3
 register files are up to date and that the driver compiles (`make regs-check`), and runs
 lint, elab, the formal proofs, the test suite once with code coverage
 (`make COVERAGE=1 test`: the test command), the coverage report and the mutant campaign;
-it passes in a fresh clone with an empty HOME in about 30 minutes on this 8-core machine.
+it passes in a fresh clone with an empty HOME in about 30 minutes on an 8-core machine.
 
 ## Features
 
