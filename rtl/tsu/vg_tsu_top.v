@@ -203,11 +203,7 @@ module vg_tsu_top #(
 
   // ---- TX completions ----
   // Dropped completions (FIFO full): no port; the bound checker reads u_txts.evt_cpl_drop_o.
-  wire        unused_cpl_drop;
-  // The egress time at the SFD event: one-step takes it from u_txtime instead.
-  wire        unused_sfd_time_valid;
-  wire [47:0] unused_sfd_time_sec;
-  wire [29:0] unused_sfd_time_ns;
+  wire unused_cpl_drop;
 
   vg_tsu_txts #(
       .DEPTH(CPL_DEPTH)
@@ -244,10 +240,7 @@ module vg_tsu_top #(
       .m_axis_ts_tvalid_o (m_axis_ts_tvalid_o),
       .m_axis_ts_tready_i (m_axis_ts_tready_i),
       .evt_ts_avail_o     (evt_ts_avail_o),
-      .evt_cpl_drop_o     (unused_cpl_drop),
-      .tx_time_valid_o    (unused_sfd_time_valid),
-      .tx_time_sec_o      (unused_sfd_time_sec),
-      .tx_time_ns_o       (unused_sfd_time_ns)
+      .evt_cpl_drop_o     (unused_cpl_drop)
   );
 
   // ---- one-step: egress time from the early start-of-frame event ----

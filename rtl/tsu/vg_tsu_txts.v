@@ -11,8 +11,7 @@
 // frame) or 5 (continuation lost), the time kept. An error event (evt_ts_err_i, codes 1
 // and 3) is written in its turn with time 0. A completion that finds the FIFO full is
 // dropped and the next one carries VG_TS_STAT_LOST. Offsets are rebuilt every 4 cycles.
-// Every start-of-frame event's egress time also goes to tx_time_*_o (one-step Sync).
-// Latency: evt_sfd_i to tx_time_valid_o 3; final end or error event to the FIFO write 3,
+// Latency: evt_sfd_i to its held completion 3; final end or error event to the FIFO write 3,
 // to evt_ts_avail_o 4; to m_axis_ts_tvalid_o 3 to 4 host cycles more. One event per cycle.
 // Handshake: m_axis_ts_* AXI4-Stream, single-beat completions; per context at most one
 // request between final end events, an end never with a request of its context, an
@@ -62,11 +61,7 @@ module vg_tsu_txts #(
     input  wire         m_axis_ts_tready_i,
     // events (core)
     output wire         evt_ts_avail_o,       // a completion was queued
-    output wire         evt_cpl_drop_o,       // a completion was dropped (FIFO full)
-    // egress time of every start-of-frame event, 3 cycles after it (one-step, core)
-    output wire         tx_time_valid_o,
-    output wire [ 47:0] tx_time_sec_o,
-    output wire [ 29:0] tx_time_ns_o
+    output wire         evt_cpl_drop_o        // a completion was dropped (FIFO full)
 );
 
   `include "vg_mac.vh"
@@ -359,9 +354,6 @@ module vg_tsu_txts #(
   end
 
   assign m_axis_ts_tdata_o = cpl;
-  assign tx_time_valid_o   = time_valid & (tadd_err == 3'd0);
-  assign tx_time_sec_o     = tadd_sec;
-  assign tx_time_ns_o      = tadd_ns;
   assign evt_ts_avail_o    = avail_q;
   assign evt_cpl_drop_o    = drop_q;
 
