@@ -490,7 +490,9 @@ Known weaknesses of what is built:
   same unit with different interfaces; the unit bench tops repeat their test-selection and
   watchdog boilerplate; the ASAP7 `vg_ram_1p` and `vg_ram_2c` wrappers share their
   macro-tiling scaffolding; `vg_pwr_regs` (about 930 lines, mostly ports and sub-block
-  wiring) and the structural top level are not split.
+  wiring) and the structural top level are not split. The selector's wake-time pipeline
+  (`vg_txsel_wake`) loads its datapath registers in every clocked cycle instead of on a
+  change of the cycle base or the entry end.
 
 Checks not run: the layout of the whole sensor-port configuration unit by unit (`make
 pnr`): eight units pass it (the TX queue manager at 30 % utilization after its global
