@@ -1876,6 +1876,47 @@ shaper line rate and the PTP increment. Each of those registers stays as an over
 sees the rate's value and a read of the value returns it. Inside the register block the
 sub-blocks take the level ``cfg_rate_25g``.
 
+Pause at every transmit wait point, open-frame discards and list-window strobes
+-------------------------------------------------------------------------------
+
+=========================================  =====  =====================================================
+port                                       width  meaning
+=========================================  =====  =====================================================
+``fc_pause_i`` (``vg_txmm_top``)           NC     class pause (level), the selector's ``pause_i``: the
+                                                  merge grants no data frame's first beat while its
+                                                  class is paused; MAC control frames, VERIFY and
+                                                  RESPOND and the continuation of a preempted frame
+                                                  are not held
+``fc_pause_i`` (``vg_txfr_top``)           8      the same pause, bit c = class c (bits from NC on 0):
+                                                  a data frame (EXPRESS or START mPacket) whose first
+                                                  beat waits at the framer, for ``cfg_tx_en_i`` or
+                                                  the gap, does not start while its class is paused
+``gcl_wstrb_o`` / ``gcl_wstrb_i``          4      ``vg_pwr_regs`` to ``vg_txsel_top``: the PSTRB byte
+                                                  lanes of a gate control list window write; the list
+                                                  changes only those lanes of the entry word
+=========================================  =====  =====================================================
+
+Pause. The selector applies a class pause at its pop. A data frame popped before the pause
+took effect can then wait: at the queue engine under the quiesce hold, at the merge behind
+the other engine's frame, at the framer while ``MAC_CTRL.TX_EN`` is low. Each of these
+places starts it only while its class is not paused, so a frame held past the pause
+reaction time never starts inside the pause (IEEE 802.3 Annex 31B; IEEE 802.1Q Clause 36
+per priority). The queue engine's frames pass the merge and the framer, whose checks cover
+it.
+
+Open-frame discards (inside ``vg_txq_top``). The shared packet buffer takes an open
+cut-through frame that no engine has popped off its queue when the writer aborts it; it
+then reports that removal to the queue manager's writer (``evt_q_abort_o`` of
+``vg_buf_top``, a one-cycle pulse, into ``vg_txq_wr``), which raises ``evt_ts_disc_o``
+with the frame's ID and class when the frame requested a time stamp (completion code 1).
+A frame that an engine popped before the abort reaches the framer and completes there
+with code 2; each frame that requests a time stamp gets exactly one completion.
+
+Synchronizer inputs. Every signal that enters a synchronizer of the common cells comes
+straight from a flip-flop of its source domain: a decode or an OR of flops can glitch
+between two edges of the source clock, and a destination edge inside the glitch samples a
+value the source never held.
+
 Clock gate cell
 ---------------
 

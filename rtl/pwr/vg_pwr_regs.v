@@ -134,6 +134,7 @@ module vg_pwr_regs #(
     output wire [               7:0] gcl_idx_o,
     output wire                      gcl_word_o,
     output wire [              31:0] gcl_wdata_o,
+    output wire [               3:0] gcl_wstrb_o,
     input  wire                      gcl_ack_i,
     input  wire [              31:0] gcl_rdata_i,
     // transmission selector: credit-based shapers
@@ -686,6 +687,7 @@ module vg_pwr_regs #(
   assign gcl_idx_o   = addr_s1_q[10:3];
   assign gcl_word_o  = addr_s1_q[2];
   assign gcl_wdata_o = wdata_s1_q;
+  assign gcl_wstrb_o = 4'hf;
 
   // ---- statistics registers; a STAT_DATA_LO read answers at the unit's acknowledge ----
   assign stat_acc_s2 = ren_s2 & (rid_s2 == PWR_RID_STAT_DATA_LO);

@@ -761,6 +761,7 @@ module vg_mac_top #(
   wire [               7:0] gcl_idx;
   wire                      gcl_word;
   wire [              31:0] gcl_wdata;
+  wire [               3:0] gcl_wstrb;
   wire                      gcl_ack;
   wire [              31:0] gcl_rdata;
   wire [NUM_SHAPERS*32-1:0] cfg_cbs_idle;
@@ -820,12 +821,17 @@ module vg_mac_top #(
   wire                      unused_fc_stat = &{1'b0, stat_rx_ctrl, stat_rx_pause, stat_rx_unsup};
 
   assign fc_pause = rxmac_fc_pause[NC-1:0];
+  // the framer's class pause input is eight bits wide; classes from NUM_CLASSES on never pause
+  wire [7:0] fc_pause_8;
   // a paused class holds queued frames: the quiesce sequencer's deny reason 2 when draining
-  wire qsc_paused = |(fc_pause & txq_q_nonempty);
+  wire       qsc_paused = |(fc_pause & txq_q_nonempty);
 
   generate
     if (NC < 8) begin : g_fc_pause_unused
       wire unused_fc_pause = &{1'b0, rxmac_fc_pause[7:NC]};
+      assign fc_pause_8 = {{(8 - NC) {1'b0}}, fc_pause};
+    end else begin : g_fc_pause_all
+      assign fc_pause_8 = fc_pause;
     end
   endgenerate
 
@@ -881,6 +887,7 @@ module vg_mac_top #(
       .gcl_idx_i            (gcl_idx),
       .gcl_word_i           (gcl_word),
       .gcl_wdata_i          (gcl_wdata),
+      .gcl_wstrb_i          (gcl_wstrb),
       .gcl_ack_o            (gcl_ack),
       .gcl_rdata_o          (gcl_rdata),
       .cfg_cbs_idle_i       (cfg_cbs_idle),
@@ -977,6 +984,7 @@ module vg_mac_top #(
       .hold_req_i             (cfg_mm_hold | sts_tas_hold),
       .rx_verify_i            (txmm_rx_verify),
       .rx_respond_i           (txmm_rx_respond),
+      .fc_pause_i             (fc_pause),
       .sts_verify_o           (mm_sts_verify),
       .sts_tx_active_o        (sts_mm_tx_active),
       .evt_verify_done_o      (evt_mm_verify),
@@ -1071,6 +1079,7 @@ module vg_mac_top #(
       .cfg_pad_en_i    (cfg_pad_en),
       .cfg_ipg_bytes_i (cfg_ipg_bytes),
       .cfg_onestep_en_i(cfg_ptp_onestep_en),
+      .fc_pause_i      (fc_pause_8),
       .tx_time_valid_i (tsu_tx_time_valid),
       .tx_time_sec_i   (tsu_tx_time_sec),
       .tx_time_ns_i    (tsu_tx_time_ns),
@@ -1508,6 +1517,7 @@ module vg_mac_top #(
       .gcl_idx_o              (gcl_idx),
       .gcl_word_o             (gcl_word),
       .gcl_wdata_o            (gcl_wdata),
+      .gcl_wstrb_o            (gcl_wstrb),
       .gcl_ack_i              (gcl_ack),
       .gcl_rdata_i            (gcl_rdata),
       .cfg_cbs_idle_o         (cfg_cbs_idle),

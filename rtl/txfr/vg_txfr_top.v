@@ -47,6 +47,9 @@ module vg_txfr_top (
     input  wire        cfg_pad_en_i,
     input  wire [ 4:0] cfg_ipg_bytes_i,
     input  wire        cfg_onestep_en_i,  // one-step Sync: egress time inserted
+    // class pause (level, bit c = class c): a data frame (EXPRESS or START) does not start
+    // while its class is paused, also after cfg_tx_en_i rises
+    input  wire [ 7:0] fc_pause_i,
     // egress time of every early start-of-frame event from the time-stamp unit (one-step),
     // 3 cycles after evt_sof_o
     input  wire        tx_time_valid_i,
@@ -124,6 +127,7 @@ module vg_txfr_top (
   // The length sideband of the merge stream is not used by the framer (PAUSE/PFC frames
   // come from the merge, which pads nothing: the framer pads and appends the FCS).
   wire        unused_sideband = ^{mac_len_i};
+  wire        unused_fc_pause = ^{1'b0, fc_pause_i};
 
   vg_txfr_slot u_slot (
       .clk_i           (clk_core_i),

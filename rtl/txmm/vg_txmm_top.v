@@ -81,6 +81,10 @@ module vg_txmm_top #(
     input  wire                      hold_req_i,
     input  wire                      rx_verify_i,
     input  wire                      rx_respond_i,
+    // class pause from the RX MAC's MAC control decode (level): a data frame's first beat
+    // is not granted while its class is paused (MAC control, VERIFY/RESPOND and the
+    // continuation of a preempted frame are not held)
+    input  wire [   NUM_CLASSES-1:0] fc_pause_i,
     // status, counters, events
     output wire [               2:0] sts_verify_o,
     output wire                      sts_tx_active_o,
@@ -131,6 +135,8 @@ module vg_txmm_top #(
       end
     end
   endgenerate
+
+  wire unused_fc_pause = ^{1'b0, fc_pause_i};
 
   // ---- fields of the output slice: queue manager fields, then merge labels ----
   localparam integer F_DATA_LSB = 0;

@@ -32,6 +32,7 @@ module vg_txsel_gcl #(
     input  wire [               7:0] gcl_idx_i,
     input  wire                      gcl_word_i,
     input  wire [              31:0] gcl_wdata_i,
+    input  wire [               3:0] gcl_wstrb_i,
     output wire                      gcl_ack_o,
     output wire [              31:0] gcl_rdata_o,
     // preparation of the admin list into the pending bank
@@ -273,7 +274,8 @@ module vg_txsel_gcl #(
   assign fetch_iv_o    = opr_rd[GW+:TW];
   assign fetch_close_o = opr_rd[OW-1:GW+TW];
 
-  wire unused_in = ^{gcl_idx_i, fetch_idx_i, gcl_wdata_i[31:TW], prep_rd_idx, prep_wr_idx};
+  wire unused_in = ^{gcl_idx_i, fetch_idx_i, gcl_wdata_i[31:TW], gcl_wstrb_i, prep_rd_idx,
+                     prep_wr_idx};
 
 endmodule
 `resetall

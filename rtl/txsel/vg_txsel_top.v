@@ -85,6 +85,7 @@ module vg_txsel_top #(
     input  wire [               7:0] gcl_idx_i,
     input  wire                      gcl_word_i,
     input  wire [              31:0] gcl_wdata_i,
+    input  wire [               3:0] gcl_wstrb_i,
     output wire                      gcl_ack_o,
     output wire [              31:0] gcl_rdata_o,
     // credit-based shapers (tc cbs units)
@@ -226,6 +227,7 @@ module vg_txsel_top #(
       .gcl_idx_i      (gcl_idx_i),
       .gcl_word_i     (gcl_word_i),
       .gcl_wdata_i    (gcl_wdata_i),
+      .gcl_wstrb_i    (gcl_wstrb_i),
       .gcl_ack_o      (gcl_ack_o),
       .gcl_rdata_o    (gcl_rdata_o),
       .copy_start_i   (copy_start),
