@@ -95,6 +95,7 @@ static uint32_t addr_hi(const uint8_t addr[VG_MAC_ADDR_LEN])
 int vg_mac_init(struct vg_mac *m, uintptr_t base, uint32_t max_frame_len)
 {
   uint32_t cfg;
+  uint32_t cfg2;
   uint32_t ver;
 
   if (m == NULL) {
@@ -120,10 +121,10 @@ int vg_mac_init(struct vg_mac *m, uintptr_t base, uint32_t max_frame_len)
   m->tx_buf_kb = FIELD_GET(cfg, CONFIG__TX_BUF_KB);
   m->rx_buf_kb = FIELD_GET(cfg, CONFIG__RX_BUF_KB);
   m->num_shapers = FIELD_GET(cfg, CONFIG__NUM_SHAPERS);
-  cfg = vg_mac_rd(m, REG(CONFIG2));
-  m->gcl_depth = FIELD_GET(cfg, CONFIG2__GCL_DEPTH);
-  m->cell_bytes = FIELD_GET(cfg, CONFIG2__CELL_BYTES);
   m->rate_25g = (int)FIELD_GET(cfg, CONFIG__RATE_25G);
+  cfg2 = vg_mac_rd(m, REG(CONFIG2));
+  m->gcl_depth = FIELD_GET(cfg2, CONFIG2__GCL_DEPTH);
+  m->cell_bytes = FIELD_GET(cfg2, CONFIG2__CELL_BYTES);
   m->line_25g = (int)FIELD_GET(vg_mac_rd(m, REG(RATE_CTRL)), RATE_CTRL__RATE);
 
   /* interrupts off and clear before anything can raise one */
