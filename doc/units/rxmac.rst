@@ -244,7 +244,9 @@ on the reassembly time-out and on the quiesce close (below).
 An error end adds one to ``evt_mm_assy_err_o`` (aMACMergeFrameAssErrorCount) once per frame
 and, if some of the frame's beats were delivered, sends one context-1 eof beat of 0
 octets with ``VG_RX_STAT_REASM_ERR`` (and the fragment's status bits); the classifier drops
-that frame. An error end that waits for a free cycle (a fault) takes the first cycle with
+that frame. ``rx_len_o`` of that beat is the octets delivered; beside it the merge gives the
+frame record (``rx_undelivered_o``, 0 to 15) the octets it took in for the frame but did not
+deliver: the kept octets and, at a fragment's eof, the octets of that ending beat. An error end that waits for a free cycle (a fault) takes the first cycle with
 no beat while no mPacket is being received; an SMD-S while open uses the cycle before the
 SMD-S's first beat (the merge sees it one cycle ahead from the hold stage).
 
@@ -351,7 +353,9 @@ frame once):
 
 * length: the octets as received, destination address to FCS: the delivered length, plus
   4 when the FCS was stripped (the strip setting taken per context at the frame's sof
-  beat); for a cut frame the delivered length plus the octets beyond the cut
+  beat); for a discarded reassembly the delivered length plus the octets the merge took in
+  but did not deliver (``rx_undelivered_o``); for a cut frame that length plus the octets
+  beyond the cut
   (``ovs_ext_o`` of the emit stage, held from the cut frame's line end until the next cut
   frame's), saturating at 16383, the record width;
 * size classes of RFC 2819 ("Remote Network Monitoring Management Information Base",
@@ -383,8 +387,10 @@ ahead of it (or, when both fall in one cycle, one cycle after that eof record, f
 one-entry wait register): records are counted, not ordered. A frame with no octet has no record.
 
 For a preemptable frame cut at the maximum the record comes with its reassembly-error
-beat, and its length is that beat's length (the reassembled octets) plus the octets of
-the cut fragment beyond the cut.
+beat, and its length is the reassembled octets (that beat's length, the octets delivered,
+plus the kept octets and those of the beat that holds the cut) plus the octets of the cut
+fragment beyond the cut: every octet of the frame (the mCRC octets of the fragments before
+are not frame octets), as for an express frame cut the same way.
 
 RX timestamps
 =============
@@ -460,6 +466,15 @@ paused priorities). The CRC next-state logic is the common cell's
 
 What was run
 ============
+
+With the frame record of a discarded reassembly taking the octets the merge took in but
+did not deliver: lint, ``make elab``, the 14 RX MAC unit tests and the new
+``rxmac_mpkt_cutlen`` (records of preemptable frames cut at maxima of 600 to 1599 octets,
+as one START mPacket or in two to four fragments with the cut in the final one, beside
+frames within the maximum: every record's length, TOO_LONG, REASM_ERR and PMAC against the
+frame as sent; 240 records, 158 of cut frames). It fails on the tree before the change on
+every cut frame (record short by the octets of the beat that holds the cut and the kept
+octets, for example 1424 for 1435 and 945 for 948) and passes after it.
 
 With the reassembly time-out and quiesce close, MAC control on both contexts, the
 RFC 2819 frame record and the cascade CRC cell: lint (Verilator ``-Wall``, slang, Verible
@@ -588,9 +603,10 @@ Known weaknesses
 * The eof beat of a cut frame waits for the frame's line end: a line that sends data
   octets without any control character holds it for as long (nothing else can arrive in
   that time, so no other frame is delayed).
-* The record length of a cut preemptable frame is the reassembled octets plus those of
-  the cut fragment beyond the cut; only express frames are tested cut
-  (``rxmac_jabber``).
+* Only the records of preemptable frames cut in their final fragment (or as one START
+  mPacket) are tested (``rxmac_mpkt_cutlen``); a cut in a non-final fragment ends the
+  frame there, and its record adds the octets of that fragment beyond the cut, its mCRC
+  included.
 * With the FCS strip a preemptable frame of at most 4 octets keeps its octets (it ends in
   a reassembly error); only express frames of that size deliver nothing.
 

@@ -12,11 +12,11 @@
 // a cut, a non-final or SMD-C fragment under 64 octets), SMD-S while open, a wrong count,
 // rs_fault_i or cfg_pmac_en_i low while open, the reassembly time-out (cfg_reasm_tmo_i x
 // 1024 cycles without a beat of the open frame; 0 = off) and qsc_reasm_close_i end the frame
-// with VG_RX_STAT_REASM_ERR (an eof beat of 0 octets if some of it was delivered); the last
-// two also pulse evt_reasm_tmo_o. SMD-S/SMD-C while cfg_pmac_en_i is low and SMD-C with no
-// open frame are discarded as SMD errors; unknown SMD values (bad_smd_i) are counted with
-// them. SMD-V/SMD-R of 60 zero octets with a good mCRC pulse evt_rx_*_o.
-// Counters are the Linux MAC merge set (aMACMergeFrameAssErrorCount and the others).
+// with VG_RX_STAT_REASM_ERR (an eof beat of 0 octets if some of it was delivered, with
+// rx_undelivered_o the octets taken in but not delivered); the last two also pulse
+// evt_reasm_tmo_o. SMD-S/SMD-C while cfg_pmac_en_i is low and SMD-C with no open frame are
+// discarded as SMD errors, with unknown SMD values (bad_smd_i). SMD-V/SMD-R of 60 zero
+// octets with a good mCRC pulse evt_rx_*_o. Counters: the Linux MAC merge set.
 // Latency: 1 cycle, s5 beat to rx_*_o (s6); a completed frame may take 2 more cycles for
 // its last octets (free cycles: an mPacket is followed by at least its /T/ and preamble).
 // Handshake: none. Clock domain: clk_i (core). Reset: asynchronous, active low; no frame
@@ -57,6 +57,9 @@ module vg_rxmac_merge (
     output wire        rx_eof_o,
     output wire [13:0] rx_len_o,
     output wire [ 7:0] rx_stat_o,
+    // on the eof beat of a discarded reassembly: the octets it took in but did not deliver
+    // (the kept octets and those of the ending beat), 0 on every other eof beat
+    output wire [ 3:0] rx_undelivered_o,
     // to the transmit merge
     output wire        evt_rx_verify_o,
     output wire        evt_rx_respond_o,
@@ -214,6 +217,7 @@ module vg_rxmac_merge (
   reg o_eof_d;
   reg [LW-1:0] o_len_d;
   reg [7:0] o_stat_d;
+  reg [3:0] o_undel_d;
   reg close_now;  // end the open frame in error in this cycle
   reg [1:0] ev_assy_err;
   reg ev_assy_ok;
@@ -244,6 +248,7 @@ module vg_rxmac_merge (
     o_eof_d = i_eof_i;
     o_len_d = i_len_i;
     o_stat_d = i_stat_i;
+    o_undel_d = 4'd0;
     open_d = open_q;
     sent_d = sent_q;
     nfrag_d = nfrag_q;
@@ -282,6 +287,7 @@ module vg_rxmac_merge (
       o_eof_d     = 1'b1;
       o_bytes_d   = 4'd0;
       o_len_d     = tot_q - {11'd0, cnt_q};
+      o_undel_d   = {1'b0, cnt_q};
       o_stat_d    = STAT_REASM;
       open_d      = 1'b0;
       ev_assy_err = 2'd1;
@@ -306,6 +312,7 @@ module vg_rxmac_merge (
         o_eof_d     = 1'b1;
         o_bytes_d   = 4'd0;
         o_len_d     = tot_in - {11'd0, cnt_in};
+        o_undel_d   = {1'b0, cnt_in} + i_bytes_i;
         o_stat_d    = i_stat_i | STAT_REASM;
         open_d      = 1'b0;
         ev_assy_err = ev_assy_err + 2'd1;
@@ -440,6 +447,7 @@ module vg_rxmac_merge (
   reg          o_ctx_q;
   reg [LW-1:0] o_len_q;
   reg [   7:0] o_stat_q;
+  reg [   3:0] o_undel_q;
 
   always @(posedge clk_i) begin
     z1_kind_q <= zero_kind_i;
@@ -462,6 +470,7 @@ module vg_rxmac_merge (
       o_ctx_q   <= o_ctx_d;
       o_len_q   <= o_len_d;
       o_stat_q  <= o_stat_d;
+      o_undel_q <= o_undel_d;
     end
   end
 
@@ -473,6 +482,7 @@ module vg_rxmac_merge (
   assign rx_eof_o          = o_eof_q;
   assign rx_len_o          = o_len_q;
   assign rx_stat_o         = o_stat_q;
+  assign rx_undelivered_o  = o_undel_q;
   assign evt_rx_verify_o   = evt_verify_q;
   assign evt_rx_respond_o  = evt_respond_q;
 

@@ -3,9 +3,10 @@
 `default_nettype none
 // vg_rxmac_stat: RX frame record of the RX MAC for the statistics unit.
 // Function: watches the output stream (both contexts, a reassembled frame once, at its
-// eof) and sends one record per frame: the length as received (the delivered length plus
-// the FCS when cfg_fcs_strip_i removed it; for a frame cut at the maximum, plus the octets
-// beyond the cut, saturating at 16383), and the flags of vg_stat_pkg.vh: FCS and PHY error,
+// eof) and sends one record per frame: the length as received (the delivered length, plus
+// the octets a discarded reassembly took in but did not deliver (rx_undel_i), plus the FCS
+// when cfg_fcs_strip_i removed it; for a frame cut at the maximum, plus the octets beyond
+// the cut, saturating at 16383), and the flags of vg_stat_pkg.vh: FCS and PHY error,
 // reassembly error; RFC 2819 size classes by the length (a runt is undersize with a good
 // FCS and no PHY error or reassembly error, a fragment with a bad FCS or a PHY error; over
 // 1518 octets oversize with a good FCS, no PHY error and no reassembly error, a jabber with
@@ -37,6 +38,8 @@ module vg_rxmac_stat (
     input  wire        rx_unsup_i,
     // octets beyond the cut of the last cut frame (vg_rxmac_emit), read on its eof beat
     input  wire [13:0] ovs_ext_i,
+    // octets that a discarded reassembly took in but did not deliver (merge, on its eof)
+    input  wire [ 3:0] rx_undel_i,
     // express frame without a beat: its octets received, status and FCS result
     input  wire        zero_i,
     input  wire [13:0] zero_len_i,
@@ -78,7 +81,8 @@ module vg_rxmac_stat (
   wire                     phy;
   wire                     reasm;
   wire                     good;  // good FCS, no PHY error, no reassembly error
-  wire [             14:0] cut_len;  // delivered octets plus those beyond the cut
+  wire [             14:0] rcv_len;  // octets taken in: delivered, or of a discarded reassembly
+  wire [             14:0] cut_len;  // octets taken in plus those beyond the cut
   wire [             13:0] eof_len;
   wire                     zero_rec;  // a frame without a beat to record
   reg                      pend_q;  // a zero record waits for a cycle without eof record
@@ -102,9 +106,13 @@ module vg_rxmac_stat (
   assign phy = rx_stat_i[VG_RX_STAT_PHY_ERR];
   assign reasm = rx_stat_i[VG_RX_STAT_REASM_ERR];
   assign good = ~fcs & ~phy & ~reasm;
-  assign cut_len = {1'b0, rx_len_i} + {1'b0, ovs_ext_i};
+  // The ending beat and the kept octets of a discarded reassembly are part of the frame as
+  // received (for one cut at the maximum: every octet up to the cut) though not delivered.
+  // Both sums are one stage: 14-bit adds of the registered merge outputs.
+  assign rcv_len = {1'b0, rx_len_i} + {11'd0, rx_undel_i};
+  assign cut_len = rcv_len + {1'b0, ovs_ext_i};
   assign eof_len  = cut ? (cut_len[14] ? LEN_SAT : cut_len[13:0]) :
-      ((strip && (!rx_ctx_i || rx_len_i > FCS_LEN)) ? rx_len_i + FCS_LEN : rx_len_i);
+      ((strip && (!rx_ctx_i || rx_len_i > FCS_LEN)) ? rcv_len[13:0] + FCS_LEN : rcv_len[13:0]);
   // RFC 2819 etherStatsOversizePkts / etherStatsJabbers: over 1518 octets, otherwise well
   // formed (oversize) or with a bad FCS (jabber; a PHY error counts as one)
   assign long = (eof_len > RMON_MAX_LEN);

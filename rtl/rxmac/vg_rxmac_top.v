@@ -144,6 +144,7 @@ module vg_rxmac_top (
   wire [13:0] zero_len;
   wire        zero_fcs_ok;
   wire [13:0] ovs_ext;
+  wire [ 3:0] rx_undel;
   wire        zero_exp;  // an express frame ended without an octet
   wire        rx_valid;
   wire        rx_eof;
@@ -269,6 +270,7 @@ module vg_rxmac_top (
       .rx_eof_o         (rx_eof),
       .rx_len_o         (rx_len_o),
       .rx_stat_o        (rx_stat),
+      .rx_undelivered_o (rx_undel),
       .evt_rx_verify_o  (evt_rx_verify_o),
       .evt_rx_respond_o (evt_rx_respond_o),
       .evt_mm_assy_err_o(evt_mm_assy_err_o),
@@ -295,6 +297,7 @@ module vg_rxmac_top (
       .rx_pause_i     (stat_rx_pause_o),
       .rx_unsup_i     (stat_rx_unsup_o),
       .ovs_ext_i      (ovs_ext),
+      .rx_undel_i     (rx_undel),
       .zero_i         (zero_exp),
       .zero_len_i     (zero_len),
       .zero_stat_i    (zero_stat),

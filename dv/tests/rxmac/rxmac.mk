@@ -56,6 +56,8 @@ test-rxmac_lencheck: $(RXMAC_BIN)
 RXMAC_MPKT_TESTS := rxmac_mpkt_good rxmac_mpkt_errors rxmac_mpkt_verify
 # reassembly time-out and quiesce close
 RXMAC_MPKT_TESTS += rxmac_mpkt_reasm
+# frame records of preemptable frames cut at the maximum
+RXMAC_MPKT_TESTS += rxmac_mpkt_cutlen
 TEST_NAMES       += $(RXMAC_MPKT_TESTS)
 RXMAC_MPKT_BIN   := $(BUILD)/rxmac_mpkt/tb_rxmac_mpkt
 RXMAC_MPKT_FLAGS := +incdir+rtl/include +incdir+rtl/include/cfg_gateway +incdir+dv/tests/rxmac \
@@ -83,3 +85,5 @@ test-rxmac_mpkt_verify: $(RXMAC_MPKT_BIN)
 	$(call run_test,rxmac_mpkt_verify,$(call rxmac_mpkt_run,rxmac_mpkt_verify,69))
 test-rxmac_mpkt_reasm: $(RXMAC_MPKT_BIN)
 	$(call run_test,rxmac_mpkt_reasm,$(call rxmac_mpkt_run,rxmac_mpkt_reasm,70))
+test-rxmac_mpkt_cutlen: $(RXMAC_MPKT_BIN)
+	$(call run_test,rxmac_mpkt_cutlen,$(call rxmac_mpkt_run,rxmac_mpkt_cutlen,74))

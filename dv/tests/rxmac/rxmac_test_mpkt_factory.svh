@@ -18,6 +18,10 @@ class rxmac_test_mpkt_factory;
         rxmac_test_mpkt_reasm t = new(name, vif);
         return t;
       end
+      "rxmac_mpkt_cutlen": begin
+        rxmac_test_mpkt_cutlen t = new(name, vif);
+        return t;
+      end
       default: return null;
     endcase
   endfunction

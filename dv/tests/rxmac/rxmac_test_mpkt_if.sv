@@ -36,6 +36,10 @@ interface rxmac_test_mpkt_if;
   logic   [15:0] reasm_tmo;
   logic          reasm_close;
   logic   [31:0] cnt_reasm_tmo;
+  // RX frame record to the statistics unit
+  logic          stat_valid;
+  logic   [13:0] stat_len;
+  logic   [14:0] stat_flags;
   longint        last_reasm_cyc;
   longint        cyc;
 endinterface

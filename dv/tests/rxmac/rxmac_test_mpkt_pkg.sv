@@ -18,5 +18,6 @@ package rxmac_test_mpkt_pkg;
   `include "rxmac_test_mpkt_errors.svh"
   `include "rxmac_test_mpkt_verify.svh"
   `include "rxmac_test_mpkt_reasm.svh"
+  `include "rxmac_test_mpkt_cutlen.svh"
   `include "rxmac_test_mpkt_factory.svh"
 endpackage
