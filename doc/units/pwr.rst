@@ -123,7 +123,18 @@ Access rules
   ``RX_QCELLS``; each an aligned block of eight words, decoded by one case on the block)
   at or above ``NUM_CLASSES``: PSLVERR.
 * PSTRB selects the bytes a write changes (RW registers, IRQ_MASK, and the write-one bits
-  of IRQ_CAUSE and IRQ_SET). Bits outside a register's fields read zero.
+  of IRQ_CAUSE and IRQ_SET). Bits outside a register's fields read zero. A write to the
+  gate control list window passes its PSTRB to the selector with the data
+  (``gcl_wstrb_o``, held with ``gcl_wdata_o`` until ``gcl_ack_i``), and the list changes
+  only those byte lanes of the entry word: ``TAS_GCL_GATES`` has ``GATES`` in lane 0 and
+  ``OP`` in lane 1, each written alone; ``TAS_GCL_TIME.NS`` spans all four lanes, so a
+  write that selects some but not all of them answers PSLVERR and changes nothing (the
+  decoder's joined-lanes rule, as for every multi-byte field).
+* A register that the map gives a reset value reads it after a reset, before any write
+  or event, as far as this unit holds it: every flop of the register file behind such a
+  register is reset (``STAT_DATA_HI`` reads 0 until the first ``STAT_DATA_LO`` read
+  completes). The unreset read-data registers (the response word, the statistics
+  window's and the gate control list window's answers) are loaded before they are used.
 * ``PADDR[1:0]`` and PPROT are accepted and not checked.
 * ``PCS_STATUS.TX_FIFO_ERR`` is sticky and cleared by a read of ``PCS_STATUS``; an error in
   the cycle of the read is kept for the next read.

@@ -13,8 +13,8 @@
 // answered at gcl_ack_i; a STAT_DATA_LO read to the statistics unit (stat_req_o), answered
 // at stat_ack_i. Errors (rsp_err_o): see vg_pwr_dec (a PSTRB that tears a multi-byte
 // field among them); an access with an error changes nothing and reads zero. PSTRB selects
-// the bytes a write changes. Reading PCS_STATUS clears its sticky TX_FIFO_ERR bit.
-// Handshake: req_valid_i is a one-cycle pulse, the next after the response was taken.
+// the bytes a write changes (of a list window write: gcl_wstrb_o); a PCS_STATUS read clears
+// its sticky TX_FIFO_ERR. Handshake: req_valid_i, a one-cycle pulse, after the last response.
 // Clocks: clk_core_i; clk_rxpcs_i for the rxpcs_* ports. Resets: rst_core_ni, rst_rxpcs_ni
 // and rst_rxpcs_core_ni (core side of the RX PCS crossings, asserted with rst_rxpcs_ni),
 // active-low asynchronous; every register resets to its value in the map.
@@ -687,7 +687,7 @@ module vg_pwr_regs #(
   assign gcl_idx_o   = addr_s1_q[10:3];
   assign gcl_word_o  = addr_s1_q[2];
   assign gcl_wdata_o = wdata_s1_q;
-  assign gcl_wstrb_o = 4'hf;
+  assign gcl_wstrb_o = strb_s1_q;
 
   // ---- statistics registers; a STAT_DATA_LO read answers at the unit's acknowledge ----
   assign stat_acc_s2 = ren_s2 & (rid_s2 == PWR_RID_STAT_DATA_LO);

@@ -120,8 +120,11 @@ module vg_pwr_stat (
     end
   end
 
-  always @(posedge clk_core_i) begin : p_hi_q
-    if (done) begin
+  // STAT_DATA_HI reads its reset value until the first window read completes
+  always @(posedge clk_core_i or negedge rst_core_ni) begin : p_hi_q
+    if (!rst_core_ni) begin
+      hi_q <= VG_REG_STAT_DATA_HI_RESET;
+    end else if (done) begin
       hi_q <= stat_rdata_i[63:32];
     end
   end
