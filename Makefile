@@ -126,8 +126,9 @@ lint-format:
 
 # ---- elaboration check ----------------------------------------------------------------
 # Yosys reads the whole design per configuration and fails on a latch other than the
-# clock-gate cell's, a combinational loop, an undriven or a multiply driven net; then it
-# must refuse a parameter out of range (the elaboration traps stop synthesis too).
+# clock-gate cell's, a combinational loop, an undriven or a multiply driven net, or a
+# synchronizer input driven by a gate instead of a flop; then it must refuse a parameter out
+# of range (the elaboration traps stop synthesis too).
 elab:
 	@mkdir -p $(BUILD)/elab
 	@for c in $(CONFIGS); do \

@@ -457,4 +457,8 @@ Checks run on the top level
 * Yosys elaboration (``syn/elab.ys`` flow: hierarchy check, ``proc``, ``check
   -assert``, no latch outside ``vg_clk_gate``) on both configurations: clean once the
   latch selection of that script excludes the clock-gate latches by their source file
-  (the flattened design has no ``vg_clk_gate`` module to select by name).
+  (the flattened design has no ``vg_clk_gate`` module to select by name). The same script
+  then fails when the first stage of a synchronizer (every ``vg_sync_bit``, and so every
+  ``vg_sync_bus``, ``vg_sync_pulse``, ``vg_gray_sync`` and ``vg_fifo_async``) takes its
+  data from anything but a flop, a top-level input or a constant, with ``dft_test_en_i``
+  held at 0 as in functional timing; the message names the offending cells and nets.

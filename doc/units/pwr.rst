@@ -201,7 +201,11 @@ runs a hold sequence in the core domain (``vg_pwr_lpbk``):
 The multiplexer stops the old clock within about 3 of its cycles and starts the new one
 about 3 cycles later, well inside the hold. The data select is synchronized into the RX
 PCS domain with a reset that the hold does not assert, so it settles while the receiver
-is still in reset. In loopback the receiver sees signal detect true;
+is still in reset. In loopback the receiver sees signal detect true; the signal detect
+that ``vg_pwr_lpbk`` gives the receiver (the synchronized select ORed with the
+synchronized PMA pin) is registered in the RX PCS domain, since the receiver synchronizes
+that input again (it is the PMA's asynchronous pin when the loopback is not built) and a
+synchronizer takes only a flop's output; it follows the pin 3 RX PCS cycles later;
 ``PCS_STATUS.SIGNAL_OK`` always shows the PMA pin. Both PMA clocks must run while the
 setting changes: the multiplexer switches only after it has seen the old clock turned
 off in that clock's own domain.
@@ -528,6 +532,15 @@ sequence is lost, and no new deny reason is needed.
   wake, ends the request (the block resumes). A register read during the sequence is not
   a wake; it only delays the accept while it keeps a gate open.
 
+``qsc_stop_o``, ``qsc_gate_o`` and ``qsc_hold_o`` (with the sampled ``QSC_DRAIN`` clear)
+come from one flop, loaded from the next state: high in the stop, close and accepted
+states, so they rise in the cycle after the request is seen and fall in the cycle after
+the release or the deny, as the states do. ``qsc_stop_o`` enters the queue manager's
+host-domain synchronizer; a decode of the state, or its OR with the accept flop, could
+glitch low at the step from stop to accepted, when two flops change on one edge, and a
+host edge inside that glitch would open the host port for a frame after the accept. The
+accept, the deny and the wake reach the host synchronizer from flops as well.
+
 ``PWR_STATUS``: ``QUIESCED`` (accepted), ``QSC_BUSY`` (stop and close states),
 ``DENY_REASON`` (0 after an accept, the reason after a deny). ``IRQ_CAUSE.QUIESCE`` is set
 at every accept or deny, ``IRQ_CAUSE.WAKE`` when ``pwr_wake_o`` rises.
@@ -677,6 +690,23 @@ cycles after its idle rose (its RX activity hold ended 8 cycles after it); the t
 their traffic at 48. The suite's other top-level tests run with gating off (the reset of
 ``PWR_CTRL.GATE_EN``): no test runs the whole suite with gating forced on. Not run at the
 top level: the APB time-out.
+
+With the quiesce stop and the loopback signal detect leaving from flops, the list window
+strobes passed on and ``STAT_DATA_HI`` reset: lint, ``make elab`` (whose synchronizer-input
+step fails on the tree before the change, naming the stop's OR and the signal detect's OR,
+and on that tree with the signal detect registered, naming the stop alone), the unit tests
+``pwr_ctl``, ``pwr_qsc``, ``pwr_qsc_10g``, ``pwr_apb``, ``pwr_apb_10g`` and the top-level
+tests ``top_gw10_regs``, ``top_sp10_regs``, ``top_gw10_regs_pstrb``, ``top_sp10_regs_pstrb``,
+``top_gw10_pwr_qsc_race``,
+``top_gw25_quiesce_time``, ``top_gw25_pwr_quiesce_traffic``,
+``top_sp10_pwr_quiesce_traffic``, ``top_gw10_pwr_quiesce_wake``, ``top_gw25_idle_gate``,
+``top_gw25_tas_gate``, ``top_gw10_tas``, ``top_sp10_tas``, ``top_gw10_pcs_loopback``,
+``top_gw10_lock``, ``top_gw10_mm_rx_errors``, ``top_gw10_rx_errors``,
+``top_gw10_mm_loopback`` and ``top_sp10_loopback`` pass; ``top_gw10_pwr_quiesce_traffic``
+fails as listed in the known failures (accept 334 core cycles after the request). The stop
+flop changes no cycle of the sequence (it is high exactly in the states whose decode it
+replaces), so the accept time is that of the decode. No test drives a list window write
+with partial strobes at the unit level (the selector's list takes the strobes).
 
 Known weaknesses
 ================

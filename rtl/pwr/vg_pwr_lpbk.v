@@ -13,7 +13,8 @@
 // In loopback the PCS receiver sees signal detect true; otherwise the PMA signal detect,
 // synchronized to the RX PCS domain.
 // Latency: the hold lasts HOLD_PRE_CYC + HOLD_POST_CYC core cycles from a setting change;
-// the data select follows lpbk_sel_o 2 RX PCS cycles later. Handshake: none (levels).
+// the data select follows lpbk_sel_o 2 RX PCS cycles later, the signal detect output 3
+// (registered). Handshake: none (levels).
 // rst_hold_no is an asynchronous active-low reset request; the top level ANDs it with the
 // receive-path reset request before the RX PCS vg_rst_sync, and the core side follows.
 // Clocks: clk_core_i (sequence), clk_rxpcs_i (data select). Resets: rst_core_ni,
@@ -151,8 +152,21 @@ module vg_pwr_lpbk #(
       .q_o   ({sel_rxpcs, signal_ok_rxpcs})
   );
 
-  assign rxpcs_data_o      = sel_rxpcs ? tx_pma_data_i : rx_pma_data_i;
-  assign rxpcs_signal_ok_o = sel_rxpcs | signal_ok_rxpcs;
+  assign rxpcs_data_o = sel_rxpcs ? tx_pma_data_i : rx_pma_data_i;
+
+  // The PCS receiver synchronizes its signal detect input (the PMA's is asynchronous), so
+  // the signal detect leaves from a flop: an OR of two flops can glitch between edges.
+  reg signal_ok_q;
+
+  always @(posedge clk_rxpcs_i or negedge rst_rxpcs_base_ni) begin : p_sigok_q
+    if (!rst_rxpcs_base_ni) begin
+      signal_ok_q <= 1'b0;
+    end else begin
+      signal_ok_q <= sel_rxpcs | signal_ok_rxpcs;
+    end
+  end
+
+  assign rxpcs_signal_ok_o = signal_ok_q;
 
 endmodule
 `resetall

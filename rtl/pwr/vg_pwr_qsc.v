@@ -125,9 +125,11 @@ module vg_pwr_qsc #(
   reg             close_q;  // close pulse register
   reg             evt_q_q;
   reg             evt_w_q;
-  // outputs to the host synchronizers come straight from flops
+  // outputs to the host synchronizers come straight from flops: the accept, the deny and
+  // the stop (qsc_stop_o, synchronized in the TX queue manager's host domain)
   reg             accept_q;
   reg             deny_q;
+  reg             stop_q;
   wire            all_gated = (sts_gated_i == ALL_GATED);
   wire            limit_hit = (tmr_q >= cfg_qsc_limit_i);
   // A cycle in which the gates can be taken as final: no gate opens in the next cycle, no
@@ -244,6 +246,7 @@ module vg_pwr_qsc #(
       evt_w_q  <= 1'b0;
       accept_q <= 1'b0;
       deny_q   <= 1'b0;
+      stop_q   <= 1'b0;
     end else begin
       st_q     <= st_d;
       hold_q   <= hold_d;
@@ -258,6 +261,7 @@ module vg_pwr_qsc #(
       evt_w_q  <= wake_d & ~wake_q;
       accept_q <= (st_d == ST_ACCEPT);
       deny_q   <= (st_d == ST_DENY);
+      stop_q   <= (st_d == ST_STOP) || (st_d == ST_CLOSE) || (st_d == ST_ACCEPT);
     end
   end
 
@@ -265,9 +269,12 @@ module vg_pwr_qsc #(
   wire deny_core = deny_q;
   wire stopping = (st_q == ST_STOP) || (st_q == ST_CLOSE);
 
-  assign qsc_stop_o        = stopping | accept_core;
-  assign qsc_hold_o        = (stopping | accept_core) & hold_q;
-  assign qsc_gate_o        = stopping | accept_core;
+  // stop_q is high exactly while st_q is ST_STOP, ST_CLOSE or ST_ACCEPT (it is loaded from
+  // st_d in the same edge as st_q), the cycles of the decode it replaces, but as one flop it
+  // cannot pulse low at the step from ST_STOP to ST_ACCEPT, when two flops change at once
+  assign qsc_stop_o        = stop_q;
+  assign qsc_hold_o        = stop_q & hold_q;
+  assign qsc_gate_o        = stop_q;
   assign sts_quiesced_o    = accept_core;
   assign sts_busy_o        = stopping;
   assign sts_deny_reason_o = reason_q;
