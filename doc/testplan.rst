@@ -2279,3 +2279,85 @@ Not run: the unit benches of the statistics and power units against these featur
 design branch changed those benches); top-level runs of the time-stamp unit's own
 ``top_*_ptp_*`` tests after the merges; a PCS reset with traffic (the PCS-reset test runs
 with no traffic, so that any MAC counter change is an error).
+
+Held frames in a pause, guard band, cut-frame records, reset values, rate select
+---------------------------------------------------------------------------------
+
+``top_gw10_fc_pause_held``, ``top_sp10_fc_pause_held`` (+far): every class kept busy on the
+host, frames back to back on the line; 19 trials from ``vg_pause_held_item``: (a) a PAUSE
+of 400 quanta, then 0 to 60 core cycles after its end a quiesce request with
+``PWR_CTRL.QSC_DRAIN`` 0 and ``PWR_QSC_LIMIT`` 1500 (the request falls at the answer); (b)
+``MAC_CTRL.TX_EN`` 0 while frames flow, the PAUSE, ``TX_EN`` 1 600 cycles after its end;
+(c) as (b) with a PFC frame naming one random priority. No data frame of a paused class
+starts from the reaction time (``act_tol`` of the flow control tests, 160 cycles) after the
+frame's end until the flow control model's pause end (400 x 8 cycles), and the class served
+first resumes within ``resume_tol``; scoreboards and every statistics counter after.
+
+``top_sp10_tas_guard_stream``, ``top_gw10_tas_guard_stream`` (+far): class 0 preemptable,
+class 1 express, ``MM_CTRL`` = PMAC_EN | TX_EN, addFragSize 0; the taprio list "S 01
+<4..6 us>", "S 03 700"; 24 cycles from ``vg_guard_stream_item``: class 0 kept three frames
+of about 600 octets deep (busy throughout in the first 8 cycles, then in about half the
+cycles the feed stops so that its queue runs empty before the window), one or two express
+frames of 60 to 120 octets inside entry 0. From the line monitor's mPacket log: an express
+frame queued (last host beat + 40 cycles) while its gate is open (from 16 cycles into the
+window) at a cycle from which the line carries nothing for 64 cycles (the correct backlog
+is then 0), with room for 192 + its frame and those queued ahead + 67 + 128 octets of slack
+to the close, must start in that window. The frame-window checker on every frame (the MAC
+merge frames now carry their line times), no overrun.
+
+``top_gw10_mm_rx_cut``, ``top_sp10_mm_rx_cut`` (+far): ``MM_CTRL.PMAC_EN``; for
+``MAX_FRAME_LEN`` 955, 1066 and 1000..1007 (the maximum's last octet on every lane) the far
+end sends preemptable frames over the maximum in two fragments with the maximum in the
+final one and in one START mPacket, and express frames over the maximum
+(``vg_mm_cut_item``; at 955 first 1512 octets in two fragments, 1459 in one START and an
+express 1512, each measured alone). The eMAC and pMAC banks change exactly as the
+statistics model counts the frames as sent (etherStatsOctets with every octet,
+etherStatsPkts, FrameTooLongErrors, the size histogram, ...). The MAC merge counters are
+not compared: for a frame cut at the maximum the receive model counts a completed
+reassembly, the RX MAC page an error end.
+
+``top_gw10_regs_reset``, ``top_sp10_regs_reset``: every entry of every register after reset
+from random initial state against its reset value, in the fields the register map gives
+one (``vg_reg_reset_bits`` of the generated table: status with reset "-" left out, and the
+IRQ_CAUSE bits of line-state changes, which the PCS sets as it leaves reset); a
+ConfigChange (TAS_CHANGE_* = the model's change time), a second reset and the whole check
+again; TAS_GCL_GATES holding 0x023 written 0x57622123 with PSTRB 0001 reads 0x023; each of
+the 16 strobes on random entries of TAS_GCL_GATES (two one-lane fields: merged, no error)
+and TAS_GCL_TIME (partial: PSLVERR, unchanged; none: unchanged).
+
+``top_gw10_drv_rate``, ``top_gw25_drv_rate`` (+rate25g), ``top_sp10_drv_rate``: through the
+C driver by DPI-C, ``vg_mac_init`` and then ``vg_mac_set_rate`` for the clocks' rate, the
+other rate and the clocks' rate again; after each call RATE_CTRL.RATE, BER_TIMER (19531 /
+48828), MM_MS_CYCLES (156250 / 390625), TAS_CTRL.LINE_25G and PTP_INCR_NS/FRAC (6.4 /
+2.56 ns) against the register map for that rate; the sensor-port refuses 25G
+(VG_MAC_EINVAL, nothing changes). Then the PTP clock advances by the nominal period per
+core cycle over a random 4,000 to 20,000 cycles.
+
+==============================  ==================================================================
+test                            result (this tree)
+==============================  ==================================================================
+top_gw10/sp10_fc_pause_held     fail: (a) a frame starts about 1,530 cycles after the PAUSE, 1,670
+                                before its end, once the quiesce is denied at the limit (2 of 8
+                                trials on both); (b) 623 cycles after, 2,577 before the end, after
+                                TX_EN (gateway 3 of 5); (c) the same for the PFC class (sensor-port
+                                1 of 6); 25 and 23 s
+top_sp10/gw10_tas_guard_stream  fail: an express frame waits through its window on an idle line
+                                with 744 octets to the close (fit needs about 500) and leaves 750
+                                to 870 cycles after the close (sensor-port 1 of 9 such frames,
+                                gateway 3 of 5); frame-window checker clean; 20 s each
+top_gw10/sp10_mm_rx_cut         fail: pMAC etherStatsOctets +1501 for the 1512-octet frame in two
+                                fragments, +1456 for the 1459-octet START, at every maximum of the
+                                sweep short by 8 to 34 octets per phase, frames in the wrong size
+                                bin; the eMAC bank (express) matches; 42 and 41 s
+top_gw10/sp10_regs_reset        fail: TAS_CHANGE_NS/_SEC_LO/_SEC_HI random after reset and not
+                                cleared by a second reset after a ConfigChange; TAS_STATUS.GATES
+                                reads 0xFF (sensor-port 0x03), the gates open with no schedule,
+                                against the map's reset 0; TAS_GCL_GATES 0x023 reads 0x123, the
+                                window takes the whole word whatever PSTRB (PSTRB 0000 too, on
+                                TAS_GCL_TIME as well); 7 and 5 s
+top_gw10/gw25_drv_rate          fail: vg_mac_set_rate(0) writes nothing (RATE_CTRL 1, BER_TIMER
+                                48828, PTP_INCR_NS 2), vg_mac_set_rate(1) returns VG_MAC_EINVAL;
+                                at 10G the PTP clock advances 15,020 ns in 5,867 cycles (40 %);
+                                1 and 2 s
+top_sp10_drv_rate               pass (1 s)
+==============================  ==================================================================

@@ -124,6 +124,8 @@ static int run_step(int n, uint32_t arg)
   case 13: /* interrupt causes raised through IRQ_SET, read and cleared by the driver */
     vg_mac_wr(&dev, (uint32_t)offsetof(vg_regs_t, IRQ_SET), arg);
     return (int)vg_mac_irq_ack(&dev);
+  case 14: /* the rate the core clock runs at (arg: 0 10G, 1 25G) */
+    return vg_mac_set_rate(&dev, (int)arg);
   default:
     return -1;
   }

@@ -31,6 +31,11 @@ class vg_mpacket;
   bit [7:0] fc;  // raw fragment count octet (continuations)
   longint s_cycle = -1;  // core cycle of /S/ (monitors)
   longint s_bit = -1;  // serial position of /S/ (line monitor)
+  // line monitor: core cycle of the end (the cycle that ends it), simulation times of the
+  // /S/ and of the end
+  longint e_cycle = -1;
+  realtime t_start = 0;
+  realtime t_end = 0;
   int cls = -1;  // class of the frame it belongs to (expectations), -1 unknown
   int frame_id = -1;  // expectation bookkeeping: the host frame it carries part of
 

@@ -64,6 +64,7 @@ class vg_env;
   // line (the schedule tests check them against the hold windows)
   longint mm_p_start_cyc[$];
   longint mm_e_start_cyc[$];
+  vg_mpacket mm_line_log[$];  // every mPacket of the TX line, while log_line is set
   int unsigned mm_errors = 0;
   string mm_first_error = "";
   // flow control and statistics
@@ -488,6 +489,7 @@ class vg_env;
   // One mPacket of the TX line.
   function void mm_line(vg_mpacket m);
     vg_frame l;
+    if (log_line) mm_line_log.push_back(m);
     case (m.kind)
       vg_mpacket::MP_VERIFY: begin
         mm_verify_cyc.push_back(m.s_cycle);
@@ -510,6 +512,8 @@ class vg_env;
           mm_tx_sizes();
           l                = mm_frame(mm_tx.out_data, !mm_tx.out_good);
           l.line_start_bit = mm_tx_frags[0].s_bit;  // the frame starts with its first fragment
+          l.t_start        = mm_tx_frags[0].t_start;
+          l.t_end          = m.t_end;
           cov.frame(l, 1);
           if (check_line) tx_sb.check(l);
         end
@@ -524,6 +528,8 @@ class vg_env;
         m.body(d);
         l                = mm_frame(d, m.err || m.kind != vg_mpacket::MP_EXPRESS);
         l.line_start_bit = m.s_bit;
+        l.t_start        = m.t_start;
+        l.t_end          = m.t_end;
         cov.frame(l, 1);
         if (check_line) tx_sb.check(l);
       end

@@ -1223,3 +1223,104 @@ function automatic bit vg_reg_table(string cfg, ref vg_reg_desc_t regs[$],
   end
   return 0;
 endfunction
+
+// Field bits of register name to which the register map gives a reset value (every
+// field but those whose reset is given as -, status that follows the hardware); the
+// value is the reset of the register's table entry.
+function automatic bit [31:0] vg_reg_reset_bits(string name);
+  case (name)
+    "ID": return 32'hFFFFFFFF;
+    "VERSION": return 32'h0000FFFF;
+    "CONFIG": return 32'h07FFFFFF;
+    "CTRL_LOCK": return 32'h00000001;
+    "MAC_CTRL": return 32'h000000FF;
+    "MAC_ADDR_LO": return 32'hFFFFFFFF;
+    "MAC_ADDR_HI": return 32'h0000FFFF;
+    "MAX_FRAME_LEN": return 32'h00003FFF;
+    "TX_IPG": return 32'h0000001F;
+    "FEATURES": return 32'h0000007F;
+    "RATE_CTRL": return 32'h00000001;
+    "CONFIG2": return 32'h01FF01FF;
+    "PCS_CTRL": return 32'h00000003;
+    "PCS_STATUS": return 32'h00000040;
+    "BER_THRESH": return 32'h000000FF;
+    "BER_TIMER": return 32'h800FFFFF;
+    "IRQ_CAUSE": return 32'h000FFFFF;
+    "IRQ_MASK": return 32'h000FFFFF;
+    "IRQ_SET": return 32'h000FFFFF;
+    "TXQ_PREEMPT_MAP": return 32'h000000FF;
+    "TXQ_CT_EN": return 32'h000000FF;
+    "TXQ_CT_START": return 32'h0000000F;
+    "TXQ_ADMIT_DROP": return 32'h000000FF;
+    "TXQ_QUOTA": return 32'h0000FFFF;
+    "TXQ_RESERVE": return 32'h0000FFFF;
+    "TXQ_MAX_SDU": return 32'h00003FFF;
+    "RX_DEFAULT_CLASS": return 32'h00000007;
+    "RX_PCP_MAP": return 32'h00FFFFFF;
+    "RX_MCAST_HASH": return 32'hFFFFFFFF;
+    "RX_REASM_TIMEOUT": return 32'h0000FFFF;
+    "RX_UCAST_LO": return 32'hFFFFFFFF;
+    "RX_UCAST_HI": return 32'h8000FFFF;
+    "RX_QUOTA": return 32'h0000FFFF;
+    "RX_RESERVE": return 32'h0000FFFF;
+    "MM_CTRL": return 32'h00000137;
+    "MM_VERIFY_TIME": return 32'h0000FFFF;
+    "MM_MS_CYCLES": return 32'h800FFFFF;
+    "TAS_CTRL": return 32'h0000000F;
+    "TAS_BASE_NS": return 32'h3FFFFFFF;
+    "TAS_BASE_SEC_LO": return 32'hFFFFFFFF;
+    "TAS_BASE_SEC_HI": return 32'h0000FFFF;
+    "TAS_CYCLE_TIME": return 32'h3FFFFFFF;
+    "TAS_CYCLE_EXT": return 32'h3FFFFFFF;
+    "TAS_LIST_LEN": return 32'h000001FF;
+    "TAS_STATUS": return 32'h01FFFF07;
+    "TAS_CMD": return 32'h00000001;
+    "TAS_CHANGE_NS": return 32'h3FFFFFFF;
+    "TAS_CHANGE_SEC_LO": return 32'hFFFFFFFF;
+    "TAS_CHANGE_SEC_HI": return 32'h0000FFFF;
+    "TAS_CHANGE_ERR": return 32'hFFFFFFFF;
+    "TAS_OVERRUNS": return 32'hFFFFFFFF;
+    "CBS_IDLE_SLOPE": return 32'hFFFFFFFF;
+    "CBS_SEND_SLOPE": return 32'hFFFFFFFF;
+    "CBS_HI_CREDIT": return 32'hFFFFFFFF;
+    "CBS_LO_CREDIT": return 32'hFFFFFFFF;
+    "CBS_MAP": return 32'h0000FFFF;
+    "PTP_CTRL": return 32'h0000007D;
+    "PTP_TIME_NS": return 32'h3FFFFFFF;
+    "PTP_TIME_SEC_LO": return 32'hFFFFFFFF;
+    "PTP_TIME_SEC_HI": return 32'h0000FFFF;
+    "PTP_INCR_NS": return 32'h800000FF;
+    "PTP_INCR_FRAC": return 32'hFFFFFFFF;
+    "PTP_ADJ_NS": return 32'hFFFFFFFF;
+    "PTP_CMD": return 32'h00000001;
+    "PTP_PPS_WIDTH": return 32'h00FFFFFF;
+    "PTP_PER_START_NS": return 32'h3FFFFFFF;
+    "PTP_PER_START_SEC": return 32'hFFFFFFFF;
+    "PTP_PER_PERIOD_NS": return 32'h3FFFFFFF;
+    "PTP_EGRESS_LAT": return 32'h0000FFFF;
+    "PTP_INGRESS_LAT": return 32'h0000FFFF;
+    "PTP_PPS_OFFSET": return 32'hFFFFFFFF;
+    "FC_CTRL": return 32'h0000FF0F;
+    "FC_CMD": return 32'h0000FF01;
+    "FC_STATUS": return 32'h0000FFFF;
+    "FC_PRIO_CLASS": return 32'h00FFFFFF;
+    "FC_REFRESH": return 32'h0000FFFF;
+    "FC_QUANTA": return 32'h0000FFFF;
+    "FC_XOFF": return 32'h0000FFFF;
+    "FC_XON": return 32'h0000FFFF;
+    "PWR_CTRL": return 32'h00000007;
+    "PWR_IDLE_CYCLES": return 32'h0000003F;
+    "PWR_FORCE_ON": return 32'h0000007F;
+    "PWR_QSC_LIMIT": return 32'h00FFFFFF;
+    "PWR_APB_TIMEOUT": return 32'h0000FFFF;
+    "STAT_CTRL": return 32'h00000F03;
+    "STAT_CMD": return 32'h00000003;
+    "STAT_STATUS": return 32'h00000003;
+    "STAT_INDEX": return 32'h000000FF;
+    "STAT_DATA_LO": return 32'hFFFFFFFF;
+    "STAT_DATA_HI": return 32'hFFFFFFFF;
+    "TAS_GCL_GATES": return 32'h000003FF;
+    "TAS_GCL_TIME": return 32'h3FFFFFFF;
+    default: return 32'h00000000;
+  endcase
+endfunction

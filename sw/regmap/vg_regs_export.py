@@ -77,7 +77,9 @@ def reg_info(reg, name, array, offset, count, stride, section):
             "reset": sum((f["reset"] or 0) << f["lsb"] for f in fields),
             "mask": sum(((1 << f["width"]) - 1) << f["lsb"] for f in fields),
             "static_mask": sum(((1 << f["width"]) - 1) << f["lsb"]
-                               for f in fields if f["static"])}
+                               for f in fields if f["static"]),
+            "reset_mask": sum(((1 << f["width"]) - 1) << f["lsb"]
+                              for f in fields if f["reset"] is not None)}
 
 
 def lane_join(fields):
@@ -240,7 +242,16 @@ def gen_svh(maps, span):
                 out.append("    fields.push_back('{%d, \"%s\", %d, %d});" % (
                     idx, fld["name"], fld["lsb"], fld["width"]))
         out += ["    return 1;", "  end"]
-    out += ["  return 0;", "endfunction"]
+    out += ["  return 0;", "endfunction", "",
+            "// Field bits of register name to which the register map gives a reset value (every",
+            "// field but those whose reset is given as -, status that follows the hardware); the",
+            "// value is the reset of the register's table entry.",
+            "function automatic bit [31:0] vg_reg_reset_bits(string name);",
+            "  case (name)"]
+    for reg in span:
+        if reg["reset_mask"]:
+            out.append("    \"%s\": return 32'h%08X;" % (reg["name"], reg["reset_mask"]))
+    out += ["    default: return 32'h00000000;", "  endcase", "endfunction"]
     return "\n".join(out) + "\n"
 
 

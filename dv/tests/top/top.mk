@@ -385,3 +385,26 @@ TOP_TESTS_TSN := \
   top_sp10_tas_guard_pre:sensor_port:721:+far
 TEST_NAMES += $(foreach t,$(TOP_TESTS_TSN),$(word 1,$(subst :, ,$(t))))
 $(foreach t,$(TOP_TESTS_TSN),$(eval $(call top_test_rule,$(t))))
+
+# Pause at every wait point, the guard band under a preemptable stream, the statistics
+# record of frames cut at the maximum, reset values and list-window strobes, and the rate
+# select through the driver: a PAUSE or PFC pause racing with a quiesce hold and with
+# MAC_CTRL.TX_EN low; express frames that fit their window behind a continuous
+# preemptable stream, with the frame-window checker; both MACs' counters for frames cut at
+# every lane of a MAX_FRAME_LEN sweep; every register's reset value before and after a
+# ConfigChange and PSTRB in the list window; vg_mac_init and vg_mac_set_rate at both rates
+# (name | configuration | seed | plusargs).
+TOP_TESTS_HELD := \
+  top_gw10_fc_pause_held:gateway:801:+far \
+  top_sp10_fc_pause_held:sensor_port:802:+far \
+  top_sp10_tas_guard_stream:sensor_port:803:+far \
+  top_gw10_tas_guard_stream:gateway:804:+far \
+  top_gw10_mm_rx_cut:gateway:805:+far \
+  top_sp10_mm_rx_cut:sensor_port:806:+far \
+  top_gw10_regs_reset:gateway:807: \
+  top_sp10_regs_reset:sensor_port:808: \
+  top_gw10_drv_rate:gateway:809: \
+  top_gw25_drv_rate:gateway:810:+rate25g \
+  top_sp10_drv_rate:sensor_port:811:
+TEST_NAMES += $(foreach t,$(TOP_TESTS_HELD),$(word 1,$(subst :, ,$(t))))
+$(foreach t,$(TOP_TESTS_HELD),$(eval $(call top_test_rule,$(t))))

@@ -339,6 +339,26 @@ class vg_test_factory;
         vg_test_rx_reserve_hold t = new(name);
         return t;
       end
+      "top_gw10_fc_pause_held", "top_sp10_fc_pause_held": begin
+        vg_test_fc_pause_held t = new(name);
+        return t;
+      end
+      "top_gw10_tas_guard_stream", "top_sp10_tas_guard_stream": begin
+        vg_test_tas_guard_stream t = new(name);
+        return t;
+      end
+      "top_gw10_mm_rx_cut", "top_sp10_mm_rx_cut": begin
+        vg_test_mm_rx_cut t = new(name);
+        return t;
+      end
+      "top_gw10_regs_reset", "top_sp10_regs_reset": begin
+        vg_test_regs_reset t = new(name);
+        return t;
+      end
+      "top_gw10_drv_rate", "top_gw25_drv_rate", "top_sp10_drv_rate": begin
+        vg_test_drv_rate t = new(name);
+        return t;
+      end
       default: return null;
     endcase
   endfunction

@@ -100,5 +100,10 @@ package vg_top_tests_pkg;
   `include "vg_test_taprio_stats.sv"
   `include "vg_test_mm_link_flap.sv"
   `include "vg_test_tas_guard_pre.sv"
+  `include "vg_test_fc_pause_held.sv"
+  `include "vg_test_tas_guard_stream.sv"
+  `include "vg_test_mm_rx_cut.sv"
+  `include "vg_test_regs_reset.sv"
+  `include "vg_test_drv_rate.sv"
   `include "vg_test_factory.sv"
 endpackage
