@@ -64,8 +64,11 @@ module                 function
                        control frame, ``fc_pending_o``
 ``vg_txmm_adv``        holdAdvance and releaseAdvance: the constant table per rate and
                        addFragSize, registered
-``vg_txmm_top``        express labels, hold register, the grant, the output register
-                       slice, ``evt_mm_frag_tx_o`` and ``evt_mm_hold_o``
+``vg_txmm_pause``      class pause: per class the cycles its pause has been high; a
+                       class paused for 64 cycles is held
+``vg_txmm_top``        express labels, hold register, the grant and the go registers,
+                       the output register slice, ``evt_mm_frag_tx_o`` and
+                       ``evt_mm_hold_o``
 ``vg_reg_slice``       common cell, 105 bits: the 97 stream bits and 8 label bits
 =====================  ================================================================
 
@@ -75,10 +78,11 @@ Arbiter
 Four sources: MAC control frames (F, from ``vg_txmm_fcgen``), express input (E),
 VERIFY/RESPOND mPackets (M) and preemptable input (P).
 A registered grant (``grant_q``) chooses the source whose ready is raised:
-``tx_e_ready_o = s_ready & (grant = E)``, ``tx_p_ready_o = s_ready & (grant = P) &
-(busy_q | ~hold_eff_q)``, M moves a beat when granted and ``s_ready`` (the output slice's
-registered ready). No input valid reaches a ready in the same cycle. ``busy_q`` is set from
-the first to the last beat of the granted mPacket.
+``tx_e_ready_o = s_ready & (grant = E) & e_go_q``, ``tx_p_ready_o = s_ready & (grant = P)
+& p_go_q``, M moves a beat when granted and ``s_ready`` (the output slice's registered
+ready); the go registers are described under "Class pause" (without a pause, ``e_go_q`` is
+1 and ``p_go_q`` is ``busy_q | ~hold_eff_q``). No input valid reaches a ready in the same
+cycle. ``busy_q`` is set from the first to the last beat of the granted mPacket.
 
 * Inside an mPacket the grant does not move.
 * At the end beat of any mPacket the grant moves to F when a MAC control frame waits, else
@@ -86,13 +90,79 @@ the first to the last beat of the granted mPacket.
   an express frame with no MAC control frame waiting it stays on E.
 * Between mPackets (``busy_q`` low, no beat moving) the grant moves to the first source
   with a beat: F, E, then M, then P (not while a hold is in force).
+* A first beat of a data frame whose class is held (paused for the reaction time) counts
+  as no beat for these rules (see "Class pause").
 * A waiting MAC control frame cuts a preemptable frame as a waiting express frame does
-  (``vg_txmm_pmac`` sees ``tx_e_valid_i`` OR the generator's valid).
+  (``vg_txmm_pmac`` sees the waiting express beat, unless it is the first beat of a held
+  class, OR the generator's valid).
 * A P mPacket starts only while no hold is in force; once started it runs to its end beat,
   which ``vg_txmm_pmac`` places at the next allowed boundary.
 
 VERIFY and RESPOND mPackets go between frames or between the fragments of a preempted
 frame; they never cause a cut (they wait for the end of the preemptable mPacket).
+
+Class pause
+-----------
+
+``fc_pause_i`` (level, bit c = class c: the RX MAC's pause, the selector's ``pause_i``)
+holds data frames that the selector popped before a pause took effect and that then wait:
+at the queue engine (the quiesce hold) or at the merge input behind the other input's
+frames. ``vg_txmm_pause`` counts per class the consecutive cycles the pause has been high
+(7 bits, saturating at 64) and marks a class *held* once it has been paused in each of
+the last 64 cycles (registered, with its value for the next cycle). A first beat
+(``tx_e_sof_i`` or ``tx_p_sof_i``) of a held class:
+
+* is not taken: the ready of its input stays low;
+* is passed over by the grant (at an mPacket end and between mPackets), which moves to
+  the next source that may go;
+* causes no cut of a preemptable frame (``vg_txmm_pmac`` sees no waiting express frame
+  for it).
+
+Not held: MAC control frames of the generator, VERIFY and RESPOND mPackets, and the beats
+after a first beat, among them the CONT of a preempted frame (its first beat is no
+``sof`` of the frame), so a frame that has started always finishes.
+
+Reaction time: 64 cycles. The selector stops popping a paused class within its own
+pipeline; a frame it popped just before reaches the merge's input within about 30 cycles
+when nothing holds it (the selector and read pipelines and the words of the frame ahead of
+it in the engine's prefetch: the buffer takes an engine's next pop only once every word of
+its previous frame has been requested; TX queue manager page, "Read side"), and goes as it
+did without the rule, so the other classes of its input are not held behind it (the PFC
+case: one priority paused, the others keep sending). A frame that waited longer than the reaction time (the quiesce
+hold, a long frame of the other input) is held until its pause ends. A data frame of a
+held class's first beat is never taken from cycle 64 of the pause on; its /S/ would be on
+the line about 10 cycles after the take (framer and output slice).
+
+The readies stay ANDs of registers: the class of a beat cannot reach a ready in the cycle
+the beat arrives. Each input has a go register (``e_go_q``, ``p_go_q``) loaded with the
+check for the next cycle: it is set while the mPacket in progress continues (``busy_d``),
+or when no class will be held, or when a beat waits at the input, is not taken in this
+cycle and will not be the first beat of a held class (an AXI4-Stream beat does not change
+while it waits); after a cut beat the preemptable go register is set as well (the next
+beat is a continuation). The preemptable one is cleared while a hold is in force outside an
+mPacket (``hold_eff_d``), as before. So:
+
+* while no class is held the merge works as without this rule: no added cycle for the
+  express start or the cut-through start, and the line rate is kept;
+* while some class is held, a first beat that arrives at an input is taken one cycle
+  after it arrives (it has to be seen once), also for classes that are not held; between
+  two frames of one input this cycle falls inside the framer's gap and preamble slots
+  (the output slice holds two beats), so the line rate is kept.
+
+What the structure forces on the other classes. Each input is one stream in the order the
+queue manager's engine pops: a held first beat at the express input holds every express
+frame behind it, of any class, until its pause ends, and likewise at the preemptable
+input (this is why the hold waits for the reaction time: frames in flight at the pause
+would otherwise hold their input for the whole pause). Across the two inputs nothing more
+is held: a held express frame takes no grant and cuts nothing, so a preemptable frame that
+may go gets the grant in the cycle after the arbiter is free (or has it) and its first
+beat is taken in the cycle after that at the latest, as with no express frame waiting
+under the same pause; a held preemptable frame keeps no express frame, MAC control frame
+or VERIFY/RESPOND mPacket from the grant either. A data frame whose first beat is already
+in the output slice when its class becomes held has been taken: it goes on to the framer,
+which starts it after its pad and gap slots, or holds it if it waits there for
+``cfg_tx_en_i`` and the pause lasts 96 cycles (the TX framer page, "Class pause"); a frame
+held there holds the output slice, in order, and everything behind it.
 
 PAUSE/PFC generator (``vg_txmm_fcgen``)
 =======================================
@@ -348,6 +418,10 @@ Core cycles, by the pipeline's construction:
 * Wait for an allowed beat: at most 8 beats when the remainder rule holds the frame to its
   end (fewer than 68 octets left), and, for the minimum fragment, up to
   8 x (1 + ``cfg_add_frag_i``) beats from the start of the fragment.
+* Class pause: ``fc_pause_i`` high from cycle t holds first beats of its class from cycle
+  t + 64; ``fc_pause_i`` low in cycle t lets a waiting first beat go in t + 1. While any
+  class is held a first beat that arrives at an idle input is taken one cycle later than
+  otherwise (none of the figures below is measured with a pause in force).
 
 Express-start budget of the specification (40 core cycles from the cycle an express frame
 becomes eligible at the selector to its /S/ block at ``scr_blk_q``, with a 1518-byte
@@ -375,16 +449,15 @@ Timing
 ======
 
 ``make synth-unit-txmm`` (Yosys onto ASAP7 RVT cells, OpenSTA at the slow corner, gateway
-parameters, the unit's own constraints with 30% of the period at the ports), with the
-PAUSE/PFC generator, the selector outputs, holdAdvance/releaseAdvance and the link restart:
-4,191 cells, worst register-to-register setup slack 1,689 ps at 2,560 ps (16 levels, the
-fragment beat count through the yield computation into ``yield_q``), worst path through
-the ports 925 ps (``link_ok_i`` to ``sts_idle_o``, 2 levels: the port budgets take 60% of
-the period). Before placement, not a sign-off figure. Before the selector outputs and the
-link restart: 4,067 cells, 1,688 ps register to register (10 levels, the fragment
-counter), 1,161 ps through the ports (``cfg_fc_tx_mode_i`` through the refresh condition
-into the refresh cycle count, 13 levels). Before the generator: 2,158 cells.
-The deepest logic is the cut decision (registered ``cut_ok_q`` AND the express valid)
+parameters, the unit's own constraints with 30% of the period at the ports): 3,971 cells,
+761 flip-flops, 8 clock gates; worst register-to-register setup slack 1,711.9 ps at
+2,560 ps (16 levels, the generator's refresh count into its time register), worst path
+through the ports 924.5 ps (``link_ok_i`` to ``sts_idle_o``, 2 levels: the port budgets
+take 60% of the period). The arbiter's endpoints: 1,304.6 ps into ``grant_q``, 1,394.5 ps
+into the go registers, 1,441.7 ps into the output slice (all from ``tx_e_cls_i``: the held
+class of the waiting express beat into the cut and the grant); the pause counters
+1,669.1 ps. Before placement, not a sign-off figure. The deepest logic is the cut
+decision (registered ``cut_ok_q`` AND the waiting express valid that is not held)
 feeding the end label, the grant and the slice, and the yield: the next beat count, a
 6-bit subtract, a 14-bit compare and a 14-bit add into the output register; the fragment
 rules are constant compares on registers and a 14-bit decrement per beat.
@@ -422,6 +495,14 @@ Checkers
 * MAC control frames: the grant moves to a waiting one at every mPacket end and between
   mPackets, its beats move only while granted, hold and are 8 octets (4 on the last), and
   a waiting one cuts a preemptable fragment as soon as the rules allow.
+* class pause: no first beat of either input taken once its class has been paused in
+  each of the 64 cycles before (the merge's stated reaction time, counted by the checker
+  from ``fc_pause_i``); the grant rules above and the cut as soon as the rules allow hold
+  for a waiting express beat that is not the first beat of such a class, and a cut needs
+  such a beat, a MAC control frame or a hold; with a held express frame (or none) at the
+  express input and no MAC control frame or VERIFY/RESPOND waiting, a preemptable frame
+  that may go (not held, no hold in force) gets the grant in the next cycle between
+  mPackets.
 
 ``vg_txmm_fcgen_chk`` (the generator's contract): the hold rule on ``fc_*``, 8 beats per
 frame with sof and eof at the ends, the header (DA, SA, 0x8808, opcode PAUSE or PFC) and
@@ -478,6 +559,21 @@ checks them yet: their unit and top-level tests are written from this page separ
 The holdAdvance and releaseAdvance figures are derived (holdAdvance and releaseAdvance),
 not measured.
 
+With the class pause: the ten merge unit tests (``make test-txmm_*``) pass with the new
+checker properties bound (no pause in force: every frame as before). A smoke simulation
+outside the suite drove random class pauses into the unit bench (``txmm_merge``,
+``txmm_points``, ``txmm_hold``, ``txmm_fc_pfc``, ``txmm_fc_preempt``): no checker failure;
+the tests' own cut checks, which do not know the pause, reported the cuts a held express
+frame no longer causes. The top-level tests listed on the TX framer page ("What was run",
+the same run) pass, among them ``top_gw10_fc_rx_pfc`` and ``top_gw25_fc_rx_pfc`` (the other
+class keeps starting frames while one priority is paused), ``top_gw10_mm_loopback``,
+``top_sp10_mm_loopback``, ``top_gw10_preempt_points``, ``top_gw25_preempt_points`` and
+``top_gw10_preempt_hold``. With the hold taking effect one cycle after the pause (no
+reaction time) ``top_gw10_fc_rx_pfc`` failed: the frames popped just before the pause held
+the express input, and the other class started no frame for the whole pause. The tests of
+frames held across a pause (quiesce hold, ``MAC_CTRL.TX_EN``) are written from the
+specification separately.
+
 Known weaknesses
 ================
 
@@ -489,7 +585,14 @@ Known weaknesses
   driver's ``vg_mac_set_pause`` and ``vg_mac_set_pfc`` do not check it).
 * The merge output carries no flag for a MAC control frame: the framer's statistics record
   (``VG_STAT_TXF_CTRL``, ``VG_STAT_TXF_PAUSE``) has to recognise it (class 7, destination
-  and 0x8808) or get a label added to ``mac_*``.
+  and 0x8808), and so does the framer's class pause (class 7 and the destination
+  01-80-C2-00-00-01, so a class-7 data frame to that address is not held at the framer),
+  or get a label added to ``mac_*``.
+* A class paused for the reaction time holds its input's stream: express frames of other
+  classes behind a held express frame wait with it (the queue manager's engine is in
+  order), and a frame held at the framer (it waited there for ``cfg_tx_en_i``) holds the
+  merge's output and everything behind it, MAC control frames included, until its pause
+  ends.
 * A software request waits while automatic frames keep being due (a refresh at a short
   interval).
 

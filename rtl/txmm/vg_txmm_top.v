@@ -2,25 +2,25 @@
 `timescale 1ns / 1ps
 `default_nettype none
 // vg_txmm_top: TX MAC merge (IEEE 802.3 Clause 99 transmit side). Merges the express
-// (tx_e_*) stream, the preemptable (tx_p_*) stream and the VERIFY/RESPOND mPackets onto
-// the one mac_* stream of the framer. vg_txmm_pmac labels the preemptable beats and cuts a
-// frame into fragments when an express frame waits (or a hold is requested) and the
-// fragment size rules allow it; vg_txmm_verify runs the verify/respond handshake and sends
-// its mPackets; vg_txmm_fcgen builds PAUSE/PFC frames (the fc source), which wait like an
-// express frame and cut a preemptable one as an express frame does. A registered grant
-// selects the source whose ready is raised: at the end of an mPacket it moves to a waiting
-// MAC control frame, else to a waiting express frame; between mPackets the order is MAC
-// control, express, VERIFY/RESPOND, preemptable. While a hold is in force no preemptable
-// mPacket starts. To the selector: the preemptable frame in progress and the octets it
-// still occupies before an express frame could start (vg_txmm_pmac), preemption active,
-// holdAdvance and releaseAdvance (vg_txmm_adv). A link failure restarts verification.
-// Latency: 1 cycle from a tx_e_*/tx_p_* beat to mac_* (output register slice). An express
-// frame that waits behind a preemptable mPacket is taken the cycle after the cut beat.
+// (tx_e_*) and preemptable (tx_p_*) streams, the VERIFY/RESPOND mPackets (vg_txmm_verify)
+// and the PAUSE/PFC frames (vg_txmm_fcgen) onto the mac_* stream of the framer.
+// vg_txmm_pmac labels the preemptable beats and cuts a frame into fragments when an
+// express or MAC control frame waits (or a hold is in force) and the fragment size rules
+// allow it. A registered grant selects the source whose ready is raised: at the end of an
+// mPacket it moves to a waiting MAC control frame, else to a waiting express frame;
+// between mPackets the order is MAC control, express, VERIFY/RESPOND, preemptable. While a
+// hold is in force no preemptable mPacket starts. A data frame's first beat of a class
+// paused for 64 cycles (fc_pause_i) is not taken, is passed over and causes no cut. To the
+// selector: the open preemptable frame and its yield octets (vg_txmm_pmac), preemption
+// active, holdAdvance and releaseAdvance (vg_txmm_adv); a link failure restarts verification.
+// Latency: 1 cycle from a tx_e_*/tx_p_* beat to mac_* (output register slice); an express
+// frame waiting behind a preemptable mPacket is taken the cycle after the cut beat; while
+// a class is held a first beat that arrives waits one cycle. Pause reaction: no first
+// beat of class c is taken once fc_pause_i[c] has been high for the 64 cycles before.
 // Handshake: AXI4-Stream rules on all three streams; tx_e_ready_o and tx_p_ready_o are
-// ANDs of registers (grant, slice space, hold, mPacket in progress); mac_valid_o is a
-// register.
+// ANDs of registers (grant, slice space, per-source go); mac_valid_o is a register.
 // Clock domain: clk_core_i. Reset: asynchronous, active low; empty, grant on express.
-// Parameters: NUM_CLASSES 2..8 (the class field is carried, not decoded).
+// Parameters: NUM_CLASSES 2..8 (classes of fc_pause_i; the class field selects its bit).
 module vg_txmm_top #(
     parameter integer NUM_CLASSES = 8
 ) (
@@ -82,8 +82,8 @@ module vg_txmm_top #(
     input  wire                      rx_verify_i,
     input  wire                      rx_respond_i,
     // class pause from the RX MAC's MAC control decode (level): a data frame's first beat
-    // is not granted while its class is paused (MAC control, VERIFY/RESPOND and the
-    // continuation of a preempted frame are not held)
+    // is not taken once its class has been paused for 64 cycles (MAC control,
+    // VERIFY/RESPOND and the continuation of a preempted frame are not held)
     input  wire [   NUM_CLASSES-1:0] fc_pause_i,
     // status, counters, events
     output wire [               2:0] sts_verify_o,
@@ -136,7 +136,9 @@ module vg_txmm_top #(
     end
   endgenerate
 
-  wire unused_fc_pause = ^{1'b0, fc_pause_i};
+  // ---- class pause after the reaction time, eight bits (this cycle and the next) ----
+  wire [VG_MAX_CLASSES-1:0] held;
+  wire [VG_MAX_CLASSES-1:0] held_nx;
 
   // ---- fields of the output slice: queue manager fields, then merge labels ----
   localparam integer F_DATA_LSB = 0;
@@ -191,7 +193,16 @@ module vg_txmm_top #(
   reg             busy_q;  // an mPacket has started and its end has not passed
   reg             busy_d;
   wire            arb_ready;  // output slice has space (register)
-  wire            p_go;  // the preemptable input may move a beat
+  reg             e_go_q;  // the express input may move a beat (see "class pause")
+  wire            e_go_d;
+  reg             p_go_q;  // the preemptable input may move a beat
+  wire            p_go_d;
+  wire            e_paused;  // the express beat is the first beat of a held class
+  wire            p_paused;  // the preemptable beat is the first beat of a held class
+  wire            e_want;  // an express beat waits that may be granted
+  wire            p_want;  // a preemptable beat waits that may be granted
+  wire            e_want_nx;  // the same for the next cycle, should the beat still wait
+  wire            p_want_nx;
   wire            e_fire;
   wire            p_fire;
   reg             arb_valid;
@@ -298,7 +309,32 @@ module vg_txmm_top #(
       .sts_fc_xoff_o      (sts_fc_xoff_o)
   );
 
-  assign e_wait = tx_e_valid_i | f_valid;
+  // ---- class pause ----
+  // A class paused for the reaction time is held: a first beat of it is passed over, the
+  // grant does not move to it and it causes no cut. The readies cannot look at the beat's
+  // class in the cycle it arrives (no input reaches a ready), so the go registers carry
+  // the check for the next cycle: a source may move a beat inside an mPacket, or when no
+  // class will be held, or when the beat that waits at its input (a waiting beat does not
+  // change) will not be the first beat of a held class. A first beat that arrives while
+  // some class is held therefore waits one cycle to be seen.
+  vg_txmm_pause #(
+      .NUM_CLASSES(NUM_CLASSES)
+  ) u_pause (
+      .clk_i     (clk_core_i),
+      .rst_ni    (rst_core_ni),
+      .fc_pause_i(fc_pause_i),
+      .held_o    (held),
+      .held_nx_o (held_nx)
+  );
+
+  assign e_paused = tx_e_sof_i & held[tx_e_cls_i];
+  assign p_paused = tx_p_sof_i & held[tx_p_cls_i];
+  assign e_want = tx_e_valid_i & ~e_paused;
+  assign p_want = tx_p_valid_i & ~p_paused;
+  assign e_want_nx = tx_e_valid_i & ~(tx_e_sof_i & held_nx[tx_e_cls_i]);
+  assign p_want_nx = tx_p_valid_i & ~(tx_p_sof_i & held_nx[tx_p_cls_i]);
+
+  assign e_wait = e_want | f_valid;
 
   // Express frames: SFD and FCS, one piece.
   assign e_word = {
@@ -394,9 +430,8 @@ module vg_txmm_top #(
   // The readies are ANDs of registers: no input valid reaches a ready in the same cycle.
   // A preemptable mPacket starts only while no hold is in force; once started it runs to
   // its end beat, which the preemptable MAC places at the next allowed boundary.
-  assign p_go         = busy_q | ~hold_eff_q;
-  assign tx_e_ready_o = arb_ready & (grant_q == GR_E);
-  assign tx_p_ready_o = arb_ready & (grant_q == GR_P) & p_go;
+  assign tx_e_ready_o = arb_ready & (grant_q == GR_E) & e_go_q;
+  assign tx_p_ready_o = arb_ready & (grant_q == GR_P) & p_go_q;
   assign m_fire       = arb_ready & (grant_q == GR_M) & m_valid;
   assign f_ready      = arb_ready & (grant_q == GR_F);
   assign f_fire       = f_valid & f_ready;
@@ -407,7 +442,7 @@ module vg_txmm_top #(
   always @* begin
     case (grant_q)
       GR_P: begin
-        arb_valid = tx_p_valid_i & p_go;
+        arb_valid = tx_p_valid_i & p_go_q;
         arb_word  = p_word;
         arb_end   = p_end;
       end
@@ -422,7 +457,7 @@ module vg_txmm_top #(
         arb_end   = f_eof;
       end
       default: begin
-        arb_valid = tx_e_valid_i;
+        arb_valid = tx_e_valid_i & e_go_q;
         arb_word  = e_word;
         arb_end   = tx_e_eof_i;
       end
@@ -433,6 +468,7 @@ module vg_txmm_top #(
   // else a waiting express frame (the valid of either is its waiting sof beat whenever
   // another source has the grant); between mPackets it moves to the first source with a
   // beat: MAC control, express, VERIFY/RESPOND, preemptable (not while a hold is in force).
+  // A first beat of a paused class counts as no beat.
   always @* begin
     busy_d  = busy_q;
     grant_d = grant_q;
@@ -440,29 +476,42 @@ module vg_txmm_top #(
       busy_d = ~arb_end;
       if (arb_end & (grant_q != GR_F) & f_valid) begin
         grant_d = GR_F;
-      end else if (arb_end & (grant_q != GR_E) & tx_e_valid_i) begin
+      end else if (arb_end & (grant_q != GR_E) & e_want) begin
         grant_d = GR_E;
       end
     end else if (~busy_q) begin
       if (f_valid) begin
         grant_d = GR_F;
-      end else if (tx_e_valid_i) begin
+      end else if (e_want) begin
         grant_d = GR_E;
       end else if (m_valid) begin
         grant_d = GR_M;
-      end else if (tx_p_valid_i & ~hold_eff_q) begin
+      end else if (p_want & ~hold_eff_q) begin
         grant_d = GR_P;
       end
     end
   end
 
+  // Go registers for the cycle after: inside an mPacket, with no class held then, or for
+  // the beat that waits now (not taken) when it will not be the first beat of a held
+  // class; the preemptable input also not while a hold is in force outside an mPacket.
+  // After a cut beat the preemptable input's next beat is a continuation, never a first
+  // beat.
+  assign e_go_d = busy_d | ~|held_nx | (e_want_nx & ~e_fire);
+  assign p_go_d = busy_d |
+      (~hold_eff_d & (~|held_nx | (p_want_nx & ~p_fire) | (p_fire & ~tx_p_eof_i)));
+
   always @(posedge clk_core_i or negedge rst_core_ni) begin
     if (!rst_core_ni) begin
       busy_q  <= 1'b0;
       grant_q <= GR_E;
+      e_go_q  <= 1'b0;
+      p_go_q  <= 1'b0;
     end else begin
       busy_q  <= busy_d;
       grant_q <= grant_d;
+      e_go_q  <= e_go_d;
+      p_go_q  <= p_go_d;
     end
   end
 

@@ -18,70 +18,77 @@
 // selector: no yield octets while no preemptable frame is open, none while open except
 // for a held continuation, at most a minimum fragment plus the final fragment rule while
 // active; preemption active as sts_tx_active_o; holdAdvance known and from the table's
-// range.
+// range. Class pause: no data frame's first beat (express or preemptable input) is taken
+// once its class has been paused in each of the 64 cycles before (the merge's reaction
+// time); such a first beat neither takes the grant nor causes a cut, and a held express
+// frame does not keep the grant from a preemptable frame that may go.
 module vg_txmm_top_chk #(
     parameter int NUM_CLASSES = 8
 ) (
-    input logic        clk_core_i,
-    input logic        rst_core_ni,
-    input logic        tx_e_valid_i,
-    input logic        tx_e_ready_o,
-    input logic [63:0] tx_e_data_i,
-    input logic [ 3:0] tx_e_bytes_i,
-    input logic        tx_e_sof_i,
-    input logic        tx_e_eof_i,
-    input logic        tx_p_valid_i,
-    input logic        tx_p_ready_o,
-    input logic [63:0] tx_p_data_i,
-    input logic [ 3:0] tx_p_bytes_i,
-    input logic        tx_p_sof_i,
-    input logic        tx_p_eof_i,
-    input logic [13:0] tx_p_len_i,
-    input logic        mac_valid_o,
-    input logic        mac_ready_i,
-    input logic [63:0] mac_data_o,
-    input logic [ 3:0] mac_bytes_o,
-    input logic        mac_sof_o,
-    input logic        mac_eof_o,
-    input logic [ 2:0] mac_cls_o,
-    input logic [ 2:0] mac_kind_o,
-    input logic [ 1:0] mac_smd_idx_o,
-    input logic [ 1:0] mac_frag_cnt_o,
-    input logic        mac_final_o,
-    input logic        cfg_pmac_en_i,
-    input logic        cfg_preempt_en_i,
-    input logic        cfg_verify_en_i,
-    input logic [ 1:0] cfg_add_frag_i,
-    input logic        rx_verify_i,
-    input logic [ 2:0] sts_verify_o,
-    input logic        sts_tx_active_o,
-    input logic        evt_verify_done_o,
-    input logic        link_ok_i,
-    input logic        evt_mm_verify_restart_o,
-    input logic        mm_pre_busy_o,
-    input logic [13:0] mm_pre_yield_octets_o,
-    input logic        mm_preempt_active_o,
-    input logic [ 7:0] mm_hold_adv_cycles_o,
-    input logic [ 7:0] mm_rel_adv_cycles_o,
+    input logic                   clk_core_i,
+    input logic                   rst_core_ni,
+    input logic                   tx_e_valid_i,
+    input logic                   tx_e_ready_o,
+    input logic [           63:0] tx_e_data_i,
+    input logic [            3:0] tx_e_bytes_i,
+    input logic                   tx_e_sof_i,
+    input logic                   tx_e_eof_i,
+    input logic [            2:0] tx_e_cls_i,
+    input logic                   tx_p_valid_i,
+    input logic                   tx_p_ready_o,
+    input logic [           63:0] tx_p_data_i,
+    input logic [            3:0] tx_p_bytes_i,
+    input logic                   tx_p_sof_i,
+    input logic                   tx_p_eof_i,
+    input logic [           13:0] tx_p_len_i,
+    input logic [            2:0] tx_p_cls_i,
+    input logic [NUM_CLASSES-1:0] fc_pause_i,
+    input logic                   mac_valid_o,
+    input logic                   mac_ready_i,
+    input logic [           63:0] mac_data_o,
+    input logic [            3:0] mac_bytes_o,
+    input logic                   mac_sof_o,
+    input logic                   mac_eof_o,
+    input logic [            2:0] mac_cls_o,
+    input logic [            2:0] mac_kind_o,
+    input logic [            1:0] mac_smd_idx_o,
+    input logic [            1:0] mac_frag_cnt_o,
+    input logic                   mac_final_o,
+    input logic                   cfg_pmac_en_i,
+    input logic                   cfg_preempt_en_i,
+    input logic                   cfg_verify_en_i,
+    input logic [            1:0] cfg_add_frag_i,
+    input logic                   rx_verify_i,
+    input logic [            2:0] sts_verify_o,
+    input logic                   sts_tx_active_o,
+    input logic                   evt_verify_done_o,
+    input logic                   link_ok_i,
+    input logic                   evt_mm_verify_restart_o,
+    input logic                   mm_pre_busy_o,
+    input logic [           13:0] mm_pre_yield_octets_o,
+    input logic                   mm_preempt_active_o,
+    input logic [            7:0] mm_hold_adv_cycles_o,
+    input logic [            7:0] mm_rel_adv_cycles_o,
     // internal state of the merge
-    input logic        busy_q,
-    input logic [ 1:0] grant_q,
-    input logic        arb_fire,
-    input logic        arb_end,
-    input logic        hold_eff_q,
-    input logic        p_fire,
-    input logic        p_msof,
-    input logic        p_end,
-    input logic        p_final,
-    input logic [ 2:0] p_kind,
-    input logic        m_fire,
-    input logic        m_sof,
-    input logic [ 2:0] m_kind,
-    input logic        f_valid,
-    input logic        f_fire,
-    input logic        f_sof,
-    input logic        f_eof,
-    input logic [ 3:0] f_bytes
+    input logic                   busy_q,
+    input logic [            1:0] grant_q,
+    input logic                   arb_fire,
+    input logic                   arb_end,
+    input logic                   hold_eff_q,
+    input logic                   p_fire,
+    input logic                   p_msof,
+    input logic                   p_end,
+    input logic                   p_final,
+    input logic [            2:0] p_kind,
+    input logic                   m_valid,
+    input logic                   m_fire,
+    input logic                   m_sof,
+    input logic [            2:0] m_kind,
+    input logic                   f_valid,
+    input logic                   f_fire,
+    input logic                   f_sof,
+    input logic                   f_eof,
+    input logic [            3:0] f_bytes
 );
 
   localparam logic [2:0] KIND_EXPRESS = 3'd0;
@@ -90,6 +97,7 @@ module vg_txmm_top_chk #(
   localparam logic [2:0] KIND_VERIFY = 3'd3;
   localparam logic [2:0] KIND_RESPOND = 3'd4;
   localparam logic [1:0] GR_E = 2'd0;
+  localparam logic [1:0] GR_P = 2'd1;
   localparam logic [1:0] GR_M = 2'd2;
   localparam logic [1:0] GR_F = 2'd3;
   localparam logic [2:0] STS_INITIAL = 3'd1;
@@ -105,6 +113,48 @@ module vg_txmm_top_chk #(
   initial begin
     if (NUM_CLASSES < 2 || NUM_CLASSES > 8) $fatal(1, "vg_txmm_top_chk: NUM_CLASSES 2..8");
   end
+
+  // ---- class pause: a first beat of a class paused for the reaction time is held ----
+  // paused_run_q[c]: consecutive cycles up to the cycle before in which class c was paused
+  localparam int PAUSE_REACT = 64;  // the merge's stated reaction time in core cycles
+  int         paused_run_q                                                                [8];
+  logic [7:0] held;  // paused in each of the PAUSE_REACT cycles before this one
+  logic       e_wait;  // an express beat waits that is not the first beat of a held class
+  logic       p_wait;  // the same at the preemptable input
+
+  always_ff @(posedge clk_core_i or negedge rst_core_ni) begin
+    if (!rst_core_ni) begin
+      foreach (paused_run_q[c]) paused_run_q[c] <= 0;
+    end else begin
+      foreach (paused_run_q[c]) begin
+        if (c >= NUM_CLASSES || !fc_pause_i[c]) paused_run_q[c] <= 0;
+        else if (paused_run_q[c] < PAUSE_REACT) paused_run_q[c] <= paused_run_q[c] + 1;
+      end
+    end
+  end
+
+  always_comb foreach (held[c]) held[c] = (paused_run_q[c] >= PAUSE_REACT);
+
+  assign e_wait = tx_e_valid_i && !(tx_e_sof_i && held[tx_e_cls_i]);
+  assign p_wait = tx_p_valid_i && !(tx_p_sof_i && held[tx_p_cls_i]);
+
+  a_e_pause :
+  assert property (@(posedge clk_core_i) disable iff (!rst_core_ni)
+      tx_e_valid_i && tx_e_ready_o && tx_e_sof_i |-> !held[tx_e_cls_i])
+  else $error("vg_txmm_top_chk: express first beat of paused class %0d taken", tx_e_cls_i);
+
+  a_p_pause :
+  assert property (@(posedge clk_core_i) disable iff (!rst_core_ni)
+      p_fire && tx_p_sof_i |-> !held[tx_p_cls_i])
+  else $error("vg_txmm_top_chk: preemptable first beat of paused class %0d taken", tx_p_cls_i);
+
+  // a paused express frame at the input leaves the grant to a preemptable frame that may go
+  // (between mPackets, no MAC control frame or VERIFY/RESPOND waiting, no hold in force)
+  a_p_not_blocked :
+  assert property (@(posedge clk_core_i) disable iff (!rst_core_ni)
+      !busy_q && !arb_fire && !f_valid && !e_wait && !m_valid && p_wait && !hold_eff_q
+      |=> grant_q == GR_P)
+  else $error("vg_txmm_top_chk: preemptable frame kept from the grant");
 
   // ---- stream rules ----
   a_e_hold :
@@ -181,13 +231,13 @@ module vg_txmm_top_chk #(
 
   a_express_at_end :
   assert property (@(posedge clk_core_i) disable iff (!rst_core_ni)
-      arb_fire && arb_end && grant_q != GR_E && tx_e_valid_i && !(f_valid && grant_q != GR_F)
+      arb_fire && arb_end && grant_q != GR_E && e_wait && !(f_valid && grant_q != GR_F)
       |=> grant_q == GR_E)
   else $error("vg_txmm_top_chk: waiting express frame lost the grant at an mPacket end");
 
   a_express_between :
   assert property (@(posedge clk_core_i) disable iff (!rst_core_ni)
-      !busy_q && !arb_fire && tx_e_valid_i && !f_valid |=> grant_q == GR_E)
+      !busy_q && !arb_fire && e_wait && !f_valid |=> grant_q == GR_E)
   else $error("vg_txmm_top_chk: waiting express frame lost the grant between mPackets");
 
   a_fc_at_end :
@@ -329,9 +379,14 @@ module vg_txmm_top_chk #(
   a_cut_asap :
   assert property (@(posedge clk_core_i) disable iff (!rst_core_ni)
       p_fire && !tx_p_sof_i && !tx_p_eof_i && in_mpk_q && sts_tx_active_o &&
-      (tx_e_valid_i || f_valid) &&
+      (e_wait || f_valid) &&
       in_rest >= MPK_OCTETS && in_frag_oct + 4 >= 64 * (1 + int'(cfg_add_frag_i)) |-> p_end)
   else $error("vg_txmm_top_chk: express frame waits although the fragment may end");
+
+  a_no_cut_paused :
+  assert property (@(posedge clk_core_i) disable iff (!rst_core_ni)
+      cut |-> e_wait || f_valid || hold_eff_q)
+  else $error("vg_txmm_top_chk: fragment cut with no express frame that may go");
 
   a_mcrc_nonfinal :
   assert property (@(posedge clk_core_i) disable iff (!rst_core_ni)

@@ -74,6 +74,7 @@ module tb_txmm;
       .hold_req_i       (vif.hold_req),
       .rx_verify_i      (vif.rx_verify),
       .rx_respond_i     (vif.rx_respond),
+      .fc_pause_i       (vif.fc_pause),
       .sts_verify_o     (vif.sts_verify),
       .sts_tx_active_o  (vif.sts_tx_active),
       .evt_verify_done_o(vif.evt_verify_done),
