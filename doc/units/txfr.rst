@@ -22,7 +22,10 @@ Structure
 module                 function
 =====================  ================================================================
 ``vg_txfr_slot``       one slot per cycle: preamble, beat, pad beat, gap; deficit idle
-                       count; padding; fault discard; underrun abort; counter events
+                       count and the error-end rule; padding; fault discard; underrun
+                       abort; counter events
+``vg_txfr_pause``      class pause at the start slot: per class the cycles its pause has
+                       been high; holds a data frame of a class paused for 96 cycles
 ``vg_txfr_onestep``    one-step Sync: correctionField and originTimestamp of the s1 beat,
                        with the carry from a look-ahead on the beat being taken
 ``vg_txfr_fcs``        CRC of the beats with the saved state of a preempted frame, s2
@@ -119,11 +122,30 @@ offset ``o`` with ``b`` octets:
 4. The column number ``C`` gives the next offset (``C mod 2``) and the earliest start slot,
    ``floor(C/2)`` slots after the last slot; the slots between are gap slots.
 
+5. Error end: when the frame ends with /E/ (``err`` on its ``eof`` beat, or an underrun
+   abort) and /T/ is not on lane 0 of its word (``T mod 8`` is not 0), that word holds
+   /E/ before /T/ and is an error block for the PCS. The PCS transmit state machine is
+   then in TX_E, and an S block that follows at once is sent as EBLOCK_T (Introduction to
+   10 Gigabit 64b/66b (Clause 49), "Transmit State Machine"; the PCS transmit page): the
+   frame would be lost. So when step 4 puts /S/ into the word right after the /T/ word
+   (``floor(C/2) = floor(T/8) + 1``), /S/ goes to lane 0 of the word after that instead,
+   ``floor(T/8) + 2`` slots after the last slot, and the deficit becomes 0. With /T/ on
+   lane 0 the /E/ are all in the word before it and the /T/ word is a T block: the
+   deficit idle count stands.
+
 Every gap is between ``ipg - 3`` and ``ipg + 3`` octets and the sum of ``n`` gaps of
-back-to-back frames stays within 3 octets of ``n x ipg``. When no frame is waiting in the
-earliest start slot, a later frame starts on lane 0 of a later slot and the deficit is 0
-(that gap is at least ``ipg + 1`` octets, which repays any deficit). All of this is small
-arithmetic on 6 bits from registered state and the last beat's byte count.
+back-to-back frames stays within 3 octets of ``n x ipg``, apart from the gap after a frame
+that ends with /E/, which step 5 may lengthen. When no frame is waiting in the earliest
+start slot, a later frame starts on lane 0 of a later slot and the deficit is 0 (that gap
+is at least ``ipg + 1`` octets, which repays any deficit). All of this is small arithmetic
+on 6 bits from registered state and the last beat's byte count.
+
+Gap cost of the error-end rule: only a frame that ends with /E/ pays it, and only when
+/T/ is on lanes 1-7 and the deficit idle count would put /S/ into the next word. The start
+then moves by 4 octets (from lane 4 of the next word) or 8 octets (from its lane 0, which
+the deficit idle count reaches only with ``cfg_ipg_bytes_i`` below 11), and the deficit is
+cleared. At the default gap of 12 this happens when /T/ is on lanes 1-3: gaps of 9 to 11
+octets become 13 to 15. Good frames keep the deficit idle count and the line rate.
 
 Line rate: a 64-byte frame (60 octets from the merge) takes 8 beat slots, one preamble slot
 and alternately 1 and 2 gap slots: 10.5 cycles, 84 octets, per frame; ``mac_ready_o`` is
@@ -151,7 +173,12 @@ cycle    lanes 0 .. 7                     txc   note
 =======  ===============================  ====  ======================================
 
 A frame whose ``eof`` beat has ``err`` ends with four /E/ in place of the FCS, then /T/.
-An aborted frame ends with four /E/ from the lane after its last beat, then /T/.
+An aborted frame ends with four /E/ from the lane after its last beat, then /T/. Either
+way the next /S/ is never in the word after a word that holds /E/ (deficit idle count,
+step 5). For example an errored frame at offset 0 whose last word has 7 octets has /E/ on
+lane 7 and ``E E E T I I I I`` in the next word; at a gap of 12 with no deficit the next
+/S/ would go to lane 4 of the word after that (gap 9) and goes to its lane 0 one word
+later instead (gap 13).
 
 Link faults, enable and counters
 ================================
@@ -164,7 +191,8 @@ Link faults, enable and counters
   discarded whole, and its statistics record carries ``FAULT_DROP``. A frame that already started is
   finished, so the line never carries a cut frame; the request acts within one frame.
 * ``cfg_tx_en_i`` low: the frame in progress is finished, idle follows, and the next frame
-  waits at the merge (``mac_ready_o`` stays low); nothing is discarded.
+  waits at the merge (``mac_ready_o`` stays low); nothing is discarded. When it rises, a
+  waiting data frame of a paused class waits on until its pause ends (see "Class pause").
 * Statistics record (``vg_txfr_stat``, ``stat_tx_*``, architecture "Statistics unit
   vg_stat_top"): one per frame, at the end of an EXPRESS frame or of the final fragment of
   a preemptable one, 3 cycles after its last word leaves the scheduler: the octets from
@@ -174,6 +202,37 @@ Link faults, enable and counters
   beats per MAC; PMAC for the preemptable MAC. VERIFY and RESPOND mPackets have no record.
   The unit tests count the records as the statistics unit does (frames and octets sent
   OK, link-fault discards) against their model.
+
+Class pause
+===========
+
+``fc_pause_i`` (bit c = class c, the pause from the RX MAC's MAC control decode; bits from
+the configuration's class count on are 0) covers the place where a data frame popped by
+the selector before a pause can wait at the framer: its first beat in the merge's output
+register while ``cfg_tx_en_i`` is low. ``vg_txfr_pause`` counts per class the
+consecutive cycles the pause has been high (a 7-bit count saturating at 96, registered);
+the start slot does not start a data frame, an EXPRESS mPacket or a START mPacket, whose
+class has been paused in each of the 96 cycles before it. The frame then waits with
+``mac_ready_o`` low, in order with everything behind it, and starts at the first start
+slot after its pause ends. CONT, VERIFY and RESPOND mPackets are not held, nor the MAC
+control frames of the PAUSE/PFC generator: the merge labels them EXPRESS with class 7, and
+the framer knows them by class 7 together with the destination 01-80-C2-00-00-01 in the
+first beat (a class-7 data frame to that address is not held here; the merge and the
+selector hold it).
+
+Reaction time: 96 cycles. The merge takes no first beat of a class paused for 64 cycles
+(TX MAC merge page, "Class pause"), so a frame it took reaches the framer at most 64
+cycles into the pause and waits there only for the framer's pad, gap and preamble slots
+(at most 16 cycles: a one-beat frame ahead of it padded to 60 octets, then the longest gap
+at ``cfg_ipg_bytes_i`` 31); it starts, as it would without the pause. The framer holds only
+a frame that has waited longer, for ``cfg_tx_en_i``. A framer that held every waiting
+frame of a paused class at once would hold every class behind it for the whole pause (the
+merge's output is in order), against the per-priority independence of PFC; with the
+reaction time the frames already on their way go, as IEEE 802.3 Annex 31B allows within
+its pause reaction time (60 pause quanta at 10 Gb/s, 480 core cycles). A data frame of a
+paused class therefore starts on the line at most 99 core cycles (96 and the 3 of the
+framer's pipeline) after the pause reaches the framer. While the framer's clock is gated
+the counts stand still; the framer is clocked whenever a beat waits at its input.
 
 Start-of-frame event
 ====================
@@ -341,6 +400,7 @@ beat taken to its octets on the line, offset 0                 3
 beat taken to its octets on the line, offset 4                 3 (lanes 0-3), 4 (4-7)
 last beat taken to its FCS on the line                         3 (4 for a spill)
 ``rs_tx_rf_i`` to the first remote fault word                  2 (in an idle word)
+``fc_pause_i`` high to a data frame of its class held          96 (pause reaction time)
 start slot to ``evt_sfd_o`` (offset 0)                         3 (4 at offset 4)
 start slot to ``evt_sof_o`` (s1 preamble slot)                 1
 ``evt_sof_o`` to the egress time needed on ``tx_time_*_i``     3 (with beat 2 in s1)
@@ -356,27 +416,23 @@ Timing
 ======
 
 Per stage at 390.625 MHz: the scheduler decodes the registered ``mac_*`` beat (pad and
-last-beat decisions), then 6-bit adds of the deficit idle count into the slot registers;
-the CRC network runs from the ``s1`` registers into the CRC state (one ``vg_crc32_d64``
-stage); the FCS stage selects per lane among data, four FCS octets, /E/, /T/ and /I/ from
+last-beat decisions, the class pause select and the destination compare of the start
+slot), then 6-bit adds of the deficit idle count and the error-end compare into the slot
+registers; the CRC network runs from the ``s1`` registers into the CRC state (one
+``vg_crc32_d64_next`` stage: an 8-octet network and the 4/2/1-octet cascade for the last
+beat); the FCS stage selects per lane among data, four FCS octets, /E/, /T/ and /I/ from
 the ``s2`` and CRC registers, and the packer adds a 2:1 lane select and the ordered-set
 substitution before the output registers. ``make synth-unit-txfr`` (Yosys onto ASAP7 RVT
-cells, OpenSTA at the slow corner, the unit's own constraints): 6,704 cells, worst
-register-to-register setup slack 1,503 ps at 2,560 ps (a 32-bit counter), worst path
-through the ports 1,168 ps (``mac_final_i`` to the gap count); before placement, not a
-sign-off figure. With a second ``vg_crc32_d64`` for the preemptable state in place of the
-saved state the framer took 9,108 cells. With the one-step correctionField rewrite and its
-look-ahead: 8,818 cells, worst register-to-register setup slack 1,436.1 ps (``s1_data_q``
-through the CRC network, 22 levels), worst path through the ports 778.0 ps
-(``mac_eof_i``, the look-ahead beat's mask, the carry and the select into the CRC state,
-20 levels). With the CRC on ``vg_crc32_d64_next`` (one 8-octet network and the 4/2/1-octet
-cascade for the last beat) and the saved preemptable state in a second state register in
-place of the inverse matrix, ``make synth-unit-txfr SYN_CFG=sensor_port``: 7,199 cells
-against 9,221 from the same target on the tree just before (the unit has no
-configuration parameter), worst register-to-register setup slack 1,126.4 ps
-(``s1_dat_q`` through the cascade into the CRC state, 25 levels; 1,451.9 ps before), worst
-path through the ports 473.4 ps (``mac_eof_i`` into the CRC state, 26 levels; 805.0 ps
-before).
+cells, OpenSTA at the slow corner, the unit's own constraints with 30% of the period at
+the ports; the unit has no configuration parameter): 6,644 cells, 766 flip-flops, 19
+clock gates; worst register-to-register setup slack 1,120.4 ps at 2,560 ps
+(``u_onestep.frac_q`` through the one-step select and the CRC cascade into the CRC state,
+29 levels); worst path through the ports 444.9 ps (``mac_bytes_i`` into the CRC state, 29
+levels). The scheduler's own endpoints: 947.0 ps into the gap count and 1,025.6 ps into
+the slot state (from ``mac_eof_i``: last-word decision, deficit idle count, error-end
+compare), 1,214.6 ps into ``mac_ready_o``'s register (from ``mac_data_i``: the
+destination compare of the pause hold into the start decision). Before placement, not a
+sign-off figure.
 
 Checkers
 ========
@@ -386,7 +442,10 @@ Checkers
 * ``vg_txfr_top_chk``: input hold rule and byte counts, one input frame at a time; XGMII
   known, /S/ only on lane 0 or 4 and at most one per word, /S/ and /T/ alternate (one
   frame at a time on the line), only /E/ or /T/ as control inside a frame, at least 5 gap
-  octets, five 0x55 after /S/.
+  octets, five 0x55 after /S/; no /S/ in the word after a word that holds /E/ (so every
+  word before an S block is a C, T or D block for the PCS); no first beat of a data frame
+  (EXPRESS other than a MAC control frame, or START) taken while its class has been paused
+  in each of the 96 cycles before its start slot.
 * ``vg_txfr_slot_chk``: known state, ``mac_ready_o`` high only in beat slots or while
   discarding and always in beat slots, a start only in a start slot with a sof beat and
   followed by a beat slot, consistent slot flags, gap count in range.
@@ -431,3 +490,23 @@ With preemption built, the framer unit tests (``make test-txfr_basic`` ...
 ``vg_txfr_sfd_chk`` bound; the mPacket kinds from the merge (START and CONT fragments with
 express frames and VERIFY/RESPOND between them) ran in smoke simulations outside the
 suite, parsed independently with zlib's crc32 (see the TX MAC merge page).
+
+With the error-end rule and the class pause: the thirteen framer unit tests (``make
+test-txfr_basic`` ... ``test-txfr_onestep_mpkt``) pass with the new checker properties
+bound; the unit bench's gap model applies step 5 of "Deficit idle count", and
+``txfr_err`` (200 frames at gap 12, 40 % of them ending with /E/) fails on the rule's
+absence (``a_no_start_after_err``) and passes with it. Top-level tests that pass:
+``top_gw25_express_start`` (worst 27, mean 18.12 core cycles), ``top_gw25_throughput`` and
+``top_sp10_throughput`` (line rate at 64 to 9216 octets), ``top_gw10_ct_underrun``,
+``top_gw25_ct_underrun``, ``top_gw25_ct_latency``, ``top_gw10_ptp_errcpl``,
+``top_gw10_ptp_errcpl_ct``, ``top_gw25_ptp_errcpl_ct``, ``top_gw10_ptp_errcpl_mm``,
+``top_gw10_ptp_errcpl_q``, the flow-control tests ``top_gw10_fc_rx_pause``,
+``top_gw25_fc_rx_pause``, ``top_gw10_fc_rx_pfc``, ``top_gw25_fc_rx_pfc``,
+``top_gw10_fc_pmac``, ``top_gw25_fc_pmac``, ``top_gw10_fc_tx_xoff``,
+``top_gw25_fc_tx_xoff``, and ``top_gw10_pwr_quiesce_pfc``, ``top_gw10_pwr_qsc_race``,
+``top_gw25_pwr_qsc_race``, ``top_gw25_quiesce_time``, ``top_gw10_pwr_quiesce_wake``. A
+smoke simulation outside the suite drove random class pauses into the unit bench
+(frames held at the framer, contents and order intact, no checker failure). No test of
+the suite holds a frame at the framer for a pause yet: the tests of the error end after a
+queued frame and of a frame held across a pause are written from the specification
+separately.

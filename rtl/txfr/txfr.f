@@ -1,4 +1,5 @@
 +incdir+rtl/stat
+rtl/txfr/vg_txfr_pause.v
 rtl/txfr/vg_txfr_slot.v
 rtl/txfr/vg_txfr_onestep.v
 rtl/txfr/vg_txfr_fcs.v

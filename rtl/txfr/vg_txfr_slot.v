@@ -5,9 +5,11 @@
 // Function: every cycle is one slot of the frame-aligned word stream (one XGMII word, at
 // lane offset 0 or 4): a preamble slot, a frame beat, a pad beat, or a gap slot. The
 // number of gap slots after the last word comes from the deficit idle count, so that /S/
-// lands on lane 0 or 4 of the earliest slot allowed by the average gap. Frames that start
-// while a link fault is signalled are taken and discarded whole; a beat missing inside a
-// frame ends it as an abort word (/E/) and the rest of the frame is discarded.
+// lands on lane 0 or 4 of the earliest slot allowed by the average gap; after a frame that
+// ends with /E/ no /S/ goes into the word after the last word that holds /E/. Frames that
+// start while a link fault is signalled are taken and discarded whole; a beat missing inside
+// a frame ends it as an abort word (/E/) and the rest of the frame is discarded. A data
+// frame does not start while pause_hold_i (its class paused) is set.
 // Latency: 1 cycle (decision to s1_* registers).
 // Handshake: mac_ready_o is a register, high only in beat slots and while discarding. A
 // frame starts when mac_valid_i and mac_sof_i are seen with mac_ready_o low in a start
@@ -39,6 +41,8 @@ module vg_txfr_slot (
     input  wire [ 4:0] cfg_ipg_bytes_i,
     input  wire        rs_tx_rf_i,
     input  wire        rs_tx_idle_i,
+    // the frame whose sof beat is on mac_* is a data frame of a paused class: do not start it
+    input  wire        pause_hold_i,
     // slot towards the FCS stage (registered)
     output wire        s1_frm_o,          // slot holds frame content (preamble, beat, abort)
     output wire        s1_pre_o,          // preamble word
@@ -194,6 +198,11 @@ module vg_txfr_slot (
   reg  [ 5:0] dic_base_d;
   reg  [ 5:0] dic_sum;  // the same plus the octets of the last word
   wire [ 2:0] slots_rel;  // slots from the last slot to the earliest start slot
+  // ---- error end ----
+  reg  [ 4:0] term_oct;  // octet of /T/ counted from lane 0 of the last slot's output word
+  wire [ 2:0] err_slots;  // slots to lane 0 of the second word after the /T/ word
+  wire        err_push;  // an /E/ end would put /S/ into the word after an error word
+  wire [ 2:0] slots;  // slots from the last slot to the earliest start slot, all rules
 
   // lane_mask(n): ones in the octets below n
   function automatic [63:0] lane_mask;
@@ -215,7 +224,7 @@ module vg_txfr_slot (
   assign wait_slot = (st_q == ST_WAIT) & ~drain_q;
   assign sof_seen = mac_valid_i & mac_sof_i;
   // cfg_tx_en_i low holds a waiting frame; a link fault discards it
-  assign start = wait_slot & sof_seen & txen_q & ~fault;
+  assign start = wait_slot & sof_seen & txen_q & ~fault & ~pause_hold_i;
   assign drop = wait_slot & sof_seen & fault;
   // a beat without sof where a frame must start is discarded up to its eof
   assign stray = wait_slot & mac_valid_i & ~mac_sof_i;
@@ -292,6 +301,20 @@ module vg_txfr_slot (
   end
   assign slots_rel = dic_sum[5:3];
 
+  // ---- error end ----
+  // The four /E/ sit right before /T/. When /T/ is on lanes 1-7 of its output word, that
+  // word holds /E/ and is an error block; the PCS transmit state machine is then in TX_E
+  // for the next block and sends an S block as EBLOCK_T, so /S/ must not be in the word
+  // right after it. Such a start moves to lane 0 of the word after that one with no deficit
+  // (a late start: the gap is at least 4 octets longer than the deficit idle count's, which
+  // repays any deficit). /T/ on lane 0 makes a T block: the deficit idle count stands.
+  always @* begin
+    term_oct = {2'd0, off4_q, 2'b00} + {1'b0, last_bytes} + 5'd4;
+  end
+  assign err_slots = {1'b0, term_oct[4:3]} + 3'd2;
+  assign err_push  = last_err & (term_oct[2:0] != 3'd0) & (slots_rel < err_slots);
+  assign slots     = err_push ? err_slots : slots_rel;
+
   // ---- slot state machine ----
   always @* begin
     st_d       = st_q;
@@ -335,14 +358,14 @@ module vg_txfr_slot (
       end
     endcase
     if (last_word) begin
-      nxt_off4_d = dic_sum[2];
-      nxt_dic_d  = dic_sum[1:0];
-      if (slots_rel == SLOTS_ONE) begin
+      nxt_off4_d = ~err_push & dic_sum[2];
+      nxt_dic_d  = err_push ? 2'd0 : dic_sum[1:0];
+      if (slots == SLOTS_ONE) begin
         st_d    = ST_WAIT;
         early_d = 1'b1;
       end else begin
         st_d      = ST_GAP;
-        gap_cnt_d = slots_rel - 3'd2;
+        gap_cnt_d = slots - 3'd2;
       end
     end
   end

@@ -9,7 +9,9 @@ bind vg_txfr_top vg_txfr_top_chk u_vg_txfr_top_chk (
     .mac_sof_i  (mac_sof_i),
     .mac_eof_i  (mac_eof_i),
     .mac_err_i  (mac_err_i),
+    .mac_cls_i  (mac_cls_i),
     .mac_kind_i (mac_kind_i),
+    .fc_pause_i (fc_pause_i),
     .xgmii_txd_o(xgmii_txd_o),
     .xgmii_txc_o(xgmii_txc_o)
 );

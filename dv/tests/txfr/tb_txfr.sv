@@ -89,6 +89,7 @@ module tb_txfr;
       .cfg_verify_en_i  (1'b0),
       .cfg_add_frag_i   (2'd0),
       .cfg_verify_time_i(16'd0),
+      .fc_pause_i       (vif.fc_pause),
       .sts_verify_o     (mm_sts_verify),
       // flow control: the PAUSE/PFC generator stays idle
       .cfg_fc_tx_en_i     (1'b0),
@@ -134,6 +135,7 @@ module tb_txfr;
       .cfg_pad_en_i       (vif.pad_en),
       .cfg_ipg_bytes_i    (vif.ipg),
       .cfg_onestep_en_i   (vif.onestep_en),
+      .fc_pause_i         (vif.fc_pause),
       .tx_time_valid_i    (vif.time_valid),
       .tx_time_sec_i      (vif.time_sec),
       .tx_time_ns_i       (vif.time_ns),

@@ -29,6 +29,7 @@ interface txfr_if;
   logic          rs_rf;
   logic          rs_idle;
   logic          onestep_en;
+  logic   [ 7:0] fc_pause;  // class pause (level)
   // early start-of-frame event and the egress time the bench returns for it (one-step)
   logic          evt_sof;
   logic          sof_off4;

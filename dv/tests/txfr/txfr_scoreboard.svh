@@ -4,8 +4,11 @@
 // count of the TX framer unit page: with the previous /T/ at T and deficit d, P = T + ipg,
 // r = P mod 4, s = d + r; /S/ at column P/4 (deficit s) when s <= 3, else one column
 // later (deficit s - 4); a frame not waiting in that start slot starts on lane 0 three
-// cycles after its sof beat is presented, with the deficit cleared. Gaps are counted from
-// /T/ (included) to /S/ (excluded); ipg below 8 acts as 8.
+// cycles after its sof beat is presented, with the deficit cleared. After a frame that
+// ends with /E/ and whose /T/ is not on lane 0 (the /T/ word holds /E/), a /S/ that would
+// fall into the word after the /T/ word goes to lane 0 of the word after that, with the
+// deficit cleared (the unit page's error-end rule); that gap is not a back-to-back gap.
+// Gaps are counted from /T/ (included) to /S/ (excluded); ipg below 8 acts as 8.
 class txfr_scoreboard;
   int errors;
   int matched;
@@ -103,12 +106,18 @@ class txfr_scoreboard;
         longint         e;
         int             def_n;
         bit             waiting;
+        bit             pushed = 1'b0;
         if (sd <= 3) begin
           e     = p - r;
           def_n = sd;
         end else begin
           e     = p - r + 4;
           def_n = sd - 4;
+        end
+        if (s[i-1].err && a.t_pos % 8 != 0 && e / 8 <= a.t_pos / 8 + 1) begin
+          e      = (a.t_pos / 8 + 2) * 8;
+          def_n  = 0;
+          pushed = 1'b1;
         end
         waiting = s[i].present_cyc <= e / 8 - latency;
         gaps_checked++;
@@ -148,7 +157,12 @@ class txfr_scoreboard;
             def = 0;
           end
         end
-        if (waiting) begin
+        if (waiting && pushed) begin
+          if (exact && gap < ipg_e + 1)
+            error($sformatf("%s: gap %0d after an /E/ end", s[i].describe(), gap));
+          run_n   = 0;
+          run_sum = 0;
+        end else if (waiting) begin
           if (gap > ipg_e + 3 && exact)
             error($sformatf("%s: gap %0d above %0d", s[i].describe(), gap, ipg_e + 3));
           gap_sum += gap;

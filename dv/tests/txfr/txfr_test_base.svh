@@ -101,6 +101,7 @@ class txfr_test_base;
     vif.rs_rf   = 1'b0;
     vif.rs_idle = 1'b0;
     vif.onestep_en = 1'b0;
+    vif.fc_pause = 8'd0;
     fork
       drv.run();
       mon.run();
