@@ -506,7 +506,9 @@ absence (``a_no_start_after_err``) and passes with it. Top-level tests that pass
 ``top_gw25_fc_tx_xoff``, and ``top_gw10_pwr_quiesce_pfc``, ``top_gw10_pwr_qsc_race``,
 ``top_gw25_pwr_qsc_race``, ``top_gw25_quiesce_time``, ``top_gw10_pwr_quiesce_wake``. A
 smoke simulation outside the suite drove random class pauses into the unit bench
-(frames held at the framer, contents and order intact, no checker failure). No test of
+(frames held at the framer, contents and order intact, no checker failure; with the
+framer's hold removed, ``a_pause_start`` failed). The margins of the reaction time were
+measured at the top level (TX MAC merge page, "What was run"). No test of
 the suite holds a frame at the framer for a pause yet: the tests of the error end after a
 queued frame and of a frame held across a pause are written from the specification
 separately.

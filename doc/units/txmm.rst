@@ -564,7 +564,12 @@ checker properties bound (no pause in force: every frame as before). A smoke sim
 outside the suite drove random class pauses into the unit bench (``txmm_merge``,
 ``txmm_points``, ``txmm_hold``, ``txmm_fc_pfc``, ``txmm_fc_preempt``): no checker failure;
 the tests' own cut checks, which do not know the pause, reported the cuts a held express
-frame no longer causes. The top-level tests listed on the TX framer page ("What was run",
+frame no longer causes. With the reaction time raised so that nothing was held and each
+first beat of a paused class logged with its class's paused cycles,
+``top_gw10_fc_rx_pfc``, ``top_gw10_fc_rx_pause``, ``top_gw10_fc_pmac`` and
+``top_gw10_pwr_quiesce_pfc`` took such beats at most 30 cycles into the pause at the merge
+and 34 at the framer (the frames popped just before the pause), against the 64 and 96 of
+the reaction times (a smoke run, not in the suite). The top-level tests listed on the TX framer page ("What was run",
 the same run) pass, among them ``top_gw10_fc_rx_pfc`` and ``top_gw25_fc_rx_pfc`` (the other
 class keeps starting frames while one priority is paused), ``top_gw10_mm_loopback``,
 ``top_sp10_mm_loopback``, ``top_gw10_preempt_points``, ``top_gw25_preempt_points`` and
