@@ -1883,14 +1883,15 @@ Pause at every transmit wait point, open-frame discards and list-window strobes
 port                                       width  meaning
 =========================================  =====  =====================================================
 ``fc_pause_i`` (``vg_txmm_top``)           NC     class pause (level), the selector's ``pause_i``: the
-                                                  merge grants no data frame's first beat while its
-                                                  class is paused; MAC control frames, VERIFY and
-                                                  RESPOND and the continuation of a preempted frame
-                                                  are not held
+                                                  merge grants no data frame's first beat once its
+                                                  class has been paused for 64 core cycles; MAC
+                                                  control frames, VERIFY and RESPOND and the
+                                                  continuation of a preempted frame are not held
 ``fc_pause_i`` (``vg_txfr_top``)           8      the same pause, bit c = class c (bits from NC on 0):
                                                   a data frame (EXPRESS or START mPacket) whose first
                                                   beat waits at the framer, for ``cfg_tx_en_i`` or
-                                                  the gap, does not start while its class is paused
+                                                  the gap, does not start once its class has been
+                                                  paused for 96 core cycles
 ``gcl_wstrb_o`` / ``gcl_wstrb_i``          4      ``vg_pwr_regs`` to ``vg_txsel_top``: the PSTRB byte
                                                   lanes of a gate control list window write; the list
                                                   changes only those lanes of the entry word
@@ -1899,10 +1900,14 @@ port                                       width  meaning
 Pause. The selector applies a class pause at its pop. A data frame popped before the pause
 took effect can then wait: at the queue engine under the quiesce hold, at the merge behind
 the other engine's frame, at the framer while ``MAC_CTRL.TX_EN`` is low. Each of these
-places starts it only while its class is not paused, so a frame held past the pause
-reaction time never starts inside the pause (IEEE 802.3 Annex 31B; IEEE 802.1Q Clause 36
-per priority). The queue engine's frames pass the merge and the framer, whose checks cover
-it.
+places holds it once its class has been paused for the place's reaction time, so a frame
+held past the pause reaction time never starts inside the pause (IEEE 802.3 Annex 31B;
+IEEE 802.1Q Clause 36 per priority). The reaction times (64 core cycles at the merge, 96
+at the framer) let the frames that were popped just before the pause, and reach the merge
+and the framer within those times, go on without holding their input for the whole pause;
+a data frame of a paused class therefore starts at most 99 core cycles after the
+pause reaches the framer. The queue engine's frames pass the merge and the framer, whose
+checks cover it.
 
 Open-frame discards (inside ``vg_txq_top``). The shared packet buffer takes an open
 cut-through frame that no engine has popped off its queue when the writer aborts it; it
