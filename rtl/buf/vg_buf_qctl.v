@@ -4,9 +4,9 @@
 // vg_buf_qctl: per-queue frame lists, descriptor RAM and head-descriptor cache.
 // Function: a commit (odd cycle) appends a stored frame to its queue: to an empty queue it
 // loads the head cache directly, otherwise link port B joins the old tail cell to the
-// frame's first cell; the descriptor RAM gets {open, desc, last word index, last cell} at
-// the frame's first cell (it writes in the next, even, cycle). With CT_EN an open append
-// (open_i) does the same with the provisional descriptor and the open bit; close_i gives
+// frame's first cell; the descriptor RAM gets {open, desc, last word index, second cell,
+// last cell} at the frame's first cell (written in the next, even, cycle). An open append
+// (open_i, CT_EN) does so with the provisional descriptor and the open bit; close_i gives
 // the final fields (tail, head cache, RAM rewritten), abort_i takes the open frame off its
 // queue (it is the tail: the tail before it is restored). A pop (even cycle) hands the
 // head frame to a read engine, clears the head cache and, when frames remain, moves the
@@ -38,6 +38,7 @@ module vg_buf_qctl #(
     input  wire [          2:0] commit_queue_i,
     input  wire [   DESC_W-1:0] commit_desc_i,
     input  wire [       CW-1:0] commit_first_i,
+    input  wire [       CW-1:0] commit_second_i,
     input  wire [       CW-1:0] commit_last_i,
     input  wire [       AW-1:0] commit_wlast_i,
     // pop of a head frame (even cycles)
@@ -45,6 +46,7 @@ module vg_buf_qctl #(
     input  wire [          2:0] pop_queue_i,
     output wire                 pop_ok_o,
     output wire [       CW-1:0] pop_first_o,
+    output wire [       CW-1:0] pop_second_o,
     output wire [       CW-1:0] pop_last_o,
     output wire [       AW-1:0] pop_wlast_o,
     output wire [   DESC_W-1:0] pop_desc_o,
@@ -67,11 +69,14 @@ module vg_buf_qctl #(
 
   `include "vg_mac.vh"
 
-  // Descriptor RAM word: {open, frame descriptor, index of the last word, last cell}.
+  // Descriptor RAM word: {open, frame descriptor, index of the last word, second cell, last
+  // cell}. The second cell (the first cell's link) is valid for a closed frame of two or
+  // more cells.
   localparam integer DR_LAST_LSB = 0;
-  localparam integer DR_WLAST_LSB = CW;
-  localparam integer DR_DESC_LSB = CW + AW;
-  localparam integer DR_OPEN = CW + AW + DESC_W;
+  localparam integer DR_SEC_LSB = CW;
+  localparam integer DR_WLAST_LSB = 2 * CW;
+  localparam integer DR_DESC_LSB = 2 * CW + AW;
+  localparam integer DR_OPEN = 2 * CW + AW + DESC_W;
   localparam integer DR_W = DR_OPEN + 1;
   localparam integer CNT_W = 16;  // frames per queue
   localparam integer BYTES_W = 20;  // bytes per queue
@@ -110,6 +115,8 @@ module vg_buf_qctl #(
   reg     [     NQ*AW-1:0] hd_wlast_d;
   reg     [     NQ*CW-1:0] hd_last_q;
   reg     [     NQ*CW-1:0] hd_last_d;
+  reg     [     NQ*CW-1:0] hd_sec_q;
+  reg     [     NQ*CW-1:0] hd_sec_d;
 
   // The open frame in a queue (CT_EN: one at most): queue, first cell, tail before it.
   reg                      ct_open_q;
@@ -121,6 +128,7 @@ module vg_buf_qctl #(
   reg     [    DESC_W-1:0] cl_desc_q;
   reg     [        AW-1:0] cl_wlast_q;
   reg     [        CW-1:0] cl_last_q;
+  reg     [        CW-1:0] cl_sec_q;
 
   // Refill pipeline: s1 = RAM read cycle, s2 = read data on dr_rdata.
   reg                      refill_vld_s1_q;
@@ -151,6 +159,7 @@ module vg_buf_qctl #(
   reg     [        AW-1:0] pop_wlast;
   reg     [    DESC_W-1:0] pop_desc;
   reg     [        CW-1:0] pop_last;
+  reg     [        CW-1:0] pop_sec;
   reg     [     CNT_W-1:0] pop_cnt;
   reg                      pop_hd_valid;
   reg                      pop_hd_open;
@@ -168,6 +177,7 @@ module vg_buf_qctl #(
     pop_wlast    = {AW{1'b0}};
     pop_desc     = {DESC_W{1'b0}};
     pop_last     = {CW{1'b0}};
+    pop_sec      = {CW{1'b0}};
     pop_cnt      = {CNT_W{1'b0}};
     pop_hd_valid = 1'b0;
     pop_hd_open  = 1'b0;
@@ -181,6 +191,7 @@ module vg_buf_qctl #(
         pop_wlast       = hd_wlast_q[qi_sel*AW+:AW];
         pop_desc        = hd_desc_q[qi_sel*DESC_W+:DESC_W];
         pop_last        = hd_last_q[qi_sel*CW+:CW];
+        pop_sec         = hd_sec_q[qi_sel*CW+:CW];
         pop_cnt         = qcnt_q[qi_sel*CNT_W+:CNT_W];
         pop_hd_valid    = hd_valid_q[qi_sel];
         pop_hd_open     = hd_open_q[qi_sel];
@@ -217,6 +228,7 @@ module vg_buf_qctl #(
   assign lnk_rd_addr_o   = pop_last;
   assign pop_ok_o        = pop_ok;
   assign pop_first_o     = pop_first;
+  assign pop_second_o    = pop_sec;
   assign pop_last_o      = pop_last;
   assign pop_wlast_o     = pop_wlast;
   assign pop_desc_o      = pop_desc;
@@ -295,6 +307,7 @@ module vg_buf_qctl #(
     hd_desc_d  = hd_desc_q;
     hd_wlast_d = hd_wlast_q;
     hd_last_d  = hd_last_q;
+    hd_sec_d   = hd_sec_q;
     for (qi_hd = 0; qi_hd < NQ; qi_hd = qi_hd + 1) begin
       if (append && cm_sel[qi_hd] && cm_empty) begin
         hd_valid_d[qi_hd]               = 1'b1;
@@ -302,12 +315,14 @@ module vg_buf_qctl #(
         hd_desc_d[qi_hd*DESC_W+:DESC_W] = commit_desc_i;
         hd_wlast_d[qi_hd*AW+:AW]        = commit_wlast_i;
         hd_last_d[qi_hd*CW+:CW]         = commit_last_i;
+        hd_sec_d[qi_hd*CW+:CW]          = commit_second_i;
       end
       if (op_close && cm_sel[qi_hd] && cm_hd_open) begin
         hd_open_d[qi_hd]                = 1'b0;
         hd_desc_d[qi_hd*DESC_W+:DESC_W] = commit_desc_i;
         hd_wlast_d[qi_hd*AW+:AW]        = commit_wlast_i;
         hd_last_d[qi_hd*CW+:CW]         = commit_last_i;
+        hd_sec_d[qi_hd*CW+:CW]          = commit_second_i;
       end
       if (op_abort && cm_sel[qi_hd] && cm_hd_open) begin
         hd_valid_d[qi_hd] = 1'b0;
@@ -320,10 +335,12 @@ module vg_buf_qctl #(
           hd_desc_d[qi_hd*DESC_W+:DESC_W] = cl_desc_q;
           hd_wlast_d[qi_hd*AW+:AW]        = cl_wlast_q;
           hd_last_d[qi_hd*CW+:CW]         = cl_last_q;
+          hd_sec_d[qi_hd*CW+:CW]          = cl_sec_q;
         end else begin
           hd_desc_d[qi_hd*DESC_W+:DESC_W] = dr_rdata[DR_DESC_LSB+:DESC_W];
           hd_wlast_d[qi_hd*AW+:AW]        = dr_rdata[DR_WLAST_LSB+:AW];
           hd_last_d[qi_hd*CW+:CW]         = dr_rdata[DR_LAST_LSB+:CW];
+          hd_sec_d[qi_hd*CW+:CW]          = dr_rdata[DR_SEC_LSB+:CW];
         end
       end
       if (pop_ok && pop_sel[qi_hd]) begin
@@ -400,6 +417,7 @@ module vg_buf_qctl #(
     hd_desc_q  <= hd_desc_d;
     hd_wlast_q <= hd_wlast_d;
     hd_last_q  <= hd_last_d;
+    hd_sec_q   <= hd_sec_d;
     dr_addr_q  <= dr_addr_d;
     if (op_open) begin
       ct_queue_q <= commit_queue_i;
@@ -410,6 +428,7 @@ module vg_buf_qctl #(
       cl_desc_q  <= commit_desc_i;
       cl_wlast_q <= commit_wlast_i;
       cl_last_q  <= commit_last_i;
+      cl_sec_q   <= commit_second_i;
     end
     if (pop_more) begin
       refill_queue_s1_q <= pop_queue_i;
@@ -420,7 +439,7 @@ module vg_buf_qctl #(
       refill_cell_s2_q  <= refill_cell_s1_q;
     end
     if (append || op_close) begin
-      dr_wdata_q <= {op_open, commit_desc_i, commit_wlast_i, commit_last_i};
+      dr_wdata_q <= {op_open, commit_desc_i, commit_wlast_i, commit_second_i, commit_last_i};
     end
   end
 

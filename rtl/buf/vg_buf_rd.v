@@ -5,19 +5,21 @@
 // Function: loaded with a popped frame, it requests one SRAM read per granted even cycle,
 // follows the cell links, frees each cell as its last word is read, and queues the words
 // with sof/eof/err/descriptor in a prefetch buffer (vg_buf_pf) that feeds the rd_* stream.
+// A frame popped closed brings its second cell (the first cell's link); every later cell's
+// link is fetched once the engine enters the cell (lnk_req_o, lnk_want_o from registers).
 // An open frame (CT_EN) is read no further than the writer's word count wr_wcnt_i; past a
 // cell's last word before the writer has a next cell, the engine takes that cell from the
 // writer's allocation (wr_alloc_*) instead of the link table. close_i gives the final
 // descriptor (on the last word only: the words before it keep the one popped) and last
-// word, abort_i ends the frame with one err word.
-// drop_i stops the frame: the prefetch buffer and the reads in flight are discarded; the
-// cells of a stored frame still held are returned by a splice request (dsp_*).
+// word, abort_i ends the frame with one err word. drop_i stops the frame: the prefetch
+// buffer and the reads in flight are discarded; the cells of a stored frame still held are
+// returned by a splice request (dsp_*).
 // Latency: read granted in even cycle t (at the earliest the load cycle; the SRAM reads at
 // the end of t) -> data and buffer write in t+1 -> on rd_data_o in t+3. A credit counter
 // (words granted and not yet taken) keeps the buffer from overflowing; PF_DEPTH = 8 covers
 // that loop while the consumer holds a word for 4 cycles (the TX engine's 64-bit beats).
-// Handshake: idle_o is from registers; load_i only while idle. rd_* follow AXI4-Stream rules.
-// Reset: asynchronous, active low; idle, buffer empty.
+// Handshake: idle_o is from registers; load_i only while idle. rd_* follow AXI4-Stream
+// rules. Reset: asynchronous, active low; idle, buffer empty.
 // Parameters: NCELLS 16..1024, CW = clog2(NCELLS), WB 1..3, AW = CW + WB, DESC_W >= 14,
 // PF_DEPTH 4 or 8, CT_EN 0 or 1.
 module vg_buf_rd #(
@@ -36,6 +38,7 @@ module vg_buf_rd #(
     output wire              idle_o,
     input  wire              load_i,
     input  wire [    CW-1:0] load_first_i,
+    input  wire [    CW-1:0] load_second_i,
     input  wire [    CW-1:0] load_last_i,
     input  wire [    AW-1:0] load_wlast_i,
     input  wire [DESC_W-1:0] load_desc_i,
@@ -62,6 +65,7 @@ module vg_buf_rd #(
     input  wire [     255:0] ram_rdata_i,
     // link of the current cell, fetched ahead through the shared link read port
     output wire              lnk_req_o,
+    output wire              lnk_want_o,
     output wire [    CW-1:0] lnk_addr_o,
     input  wire              lnk_gnt_i,
     input  wire [    CW-1:0] lnk_data_i,
@@ -198,8 +202,14 @@ module vg_buf_rd #(
       ~pend_q;
   wire take = rd_valid_o & rd_ready_i;
   wire inject = errp_q & (cred_q != PF_DEPTH_C);
-  wire lnk_req = act_q & ~load_i & ~nxt_vld_q & ~pend_q & more_cells & ~errp_q & ~drop_i;
+  // The link of the current cell is wanted (registers only: the link port's users are
+  // decided without the pop requests); it is requested unless the frame is given up now.
+  wire lnk_want = act_q & ~nxt_vld_q & ~pend_q & more_cells & ~errp_q;
+  wire lnk_req = lnk_want & ~load_i & ~drop_i;
   wire [CW:0] load_cells = {1'b0, load_wlast_i[AW-1:WB]} + 1'b1;
+  // A frame popped closed with more than one cell: its second cell comes with the pop.
+  wire load_sec = load_i & ~drop_i & ~(load_open_i & (CT_EN != 0)) &
+      (load_wlast_i[AW-1:WB] != {CW{1'b0}});
 
   assign req_o       = act_v & ~errp_q & ~drop_i & avail & (cred_q != PF_DEPTH_C);
   // No new pop while a frame popped open is not yet closed, so a drop (which the consumer
@@ -207,6 +217,7 @@ module vg_buf_rd #(
   assign idle_o      = ~act_q & ~errp_q & ~dsp_q & ~ctb_q;
   assign addr_o      = {cur_v, widx_v};
   assign lnk_req_o   = lnk_req;
+  assign lnk_want_o  = lnk_want;
   assign lnk_addr_o  = cur_q;
   assign free_o      = grant_i & cell_end;
   assign free_open_o = grant_i & cell_end & open_v;
@@ -276,7 +287,8 @@ module vg_buf_rd #(
     end
   end
 
-  // The fetched link: taken when the grant moves to the next cell, dropped with the frame.
+  // The fetched link: taken when the grant moves to the next cell, dropped with the frame;
+  // at the load, the second cell of a frame popped closed.
   always @* begin
     nxt_vld_d = nxt_vld_q;
     if (lnk_gnt_i) begin
@@ -284,6 +296,9 @@ module vg_buf_rd #(
     end
     if (load_i || drop_i || abort_i || (grant_i && cell_end)) begin
       nxt_vld_d = 1'b0;
+    end
+    if (load_sec) begin
+      nxt_vld_d = 1'b1;
     end
   end
 
@@ -391,7 +406,9 @@ module vg_buf_rd #(
   always @(posedge clk_i) begin
     desc_q <= desc_d;
     fin_q  <= fin_d;
-    if (lnk_gnt_i) begin
+    if (load_sec) begin
+      nxt_q <= load_second_i;
+    end else if (lnk_gnt_i) begin
       nxt_q <= lnk_data_i;
     end
     if (dsp_set) begin

@@ -15,7 +15,8 @@
 // Handshakes: AXI4-Stream rules on wr_*, rd_req_* and rd_*; wr_ready_o[k] is high in odd
 // cycles unless context k's next word needs a cell that its queue may not take (an abort
 // word never waits); rd_req_ready_o[r] is high in even cycles while engine r has no words
-// left to request (both idle: alternate even cycles). No ready depends on a valid.
+// left to request (both idle: alternate even cycles) and no busy engine wants its cell's
+// link in that cycle. No ready depends on a valid.
 // Clock domains: clk_i only. Reset: asynchronous, active low; all cells free, queues empty.
 // Parameters: NUM_QUEUES 1..8; BUF_BYTES 4096..65536, power of two; CELL_BYTES 64 or 256;
 // NUM_RD 1 or 2; NUM_WR 1 or 2; CT_EN 0 or 1 (1 needs NUM_WR = 1); DESC_W >= 14.
@@ -223,6 +224,7 @@ module vg_buf_top #(
   wire [     NUM_WR*3-1:0] w_cm_queue;
   wire [NUM_WR*DESC_W-1:0] w_cm_desc;
   wire [    NUM_WR*CW-1:0] w_cm_first;
+  wire [    NUM_WR*CW-1:0] w_cm_second;
   wire [    NUM_WR*CW-1:0] w_cm_last;
   wire [    NUM_WR*AW-1:0] w_cm_wlast;
   wire [NUM_WR*(CW+1)-1:0] w_cm_cells;
@@ -254,49 +256,50 @@ module vg_buf_top #(
         .DESC_W(DESC_W),
         .CT_EN (CT_EN)
     ) u_wr (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .odd_i         (odd),
-        .sel_i         (ctx_sel[gw]),
-        .wr_ready_o    (wr_ready_o[gw]),
-        .wr_eof_i      (wr_eof_i),
-        .wr_commit_i   (wr_commit_i),
-        .wr_open_i     (wr_open_i),
-        .wr_queue_i    (wr_queue_i),
-        .wr_desc_i     (wr_desc_i),
-        .adm_ok_i      (adm_ok),
-        .q_quota_i     (cfg_q_quota_i),
-        .alloc_cell_i  (alloc_cell),
-        .free_nz_i     (alloc_ok),
-        .rd_free_i     (ct_rd_free & (gw == 0)),
-        .popped_i      (ct_popped & (gw == 0)),
-        .rd_cur_i      (ct_rd_cur),
-        .rd_pend_i     (ct_rd_pend & (gw == 0)),
-        .drop_i        (ct_drop & (gw == 0)),
-        .ram_we_o      (w_ram_we[gw]),
-        .ram_addr_o    (w_ram_addr[gw*AW+:AW]),
-        .alloc_o       (w_alloc[gw]),
-        .lnk_we_o      (w_lnk_we[gw]),
-        .lnk_addr_o    (w_lnk_addr[gw*CW+:CW]),
-        .lnk_data_o    (w_lnk_data[gw*CW+:CW]),
-        .splice_o      (w_splice[gw]),
-        .splice_first_o(w_sp_first[gw*CW+:CW]),
-        .splice_last_o (w_sp_last[gw*CW+:CW]),
-        .splice_cnt_o  (w_sp_cnt[gw*(CW+1)+:CW+1]),
-        .cell_queue_o  (w_cell_queue[gw*3+:3]),
-        .commit_o      (w_commit[gw]),
-        .open_o        (w_open[gw]),
-        .close_o       (w_close[gw]),
-        .abort_open_o  (w_abort[gw]),
-        .commit_queue_o(w_cm_queue[gw*3+:3]),
-        .commit_desc_o (w_cm_desc[gw*DESC_W+:DESC_W]),
-        .commit_first_o(w_cm_first[gw*CW+:CW]),
-        .commit_last_o (w_cm_last[gw*CW+:CW]),
-        .commit_wlast_o(w_cm_wlast[gw*AW+:AW]),
-        .commit_cells_o(w_cm_cells[gw*(CW+1)+:CW+1]),
-        .is_open_o     (w_is_open[gw]),
-        .wcnt_o        (w_wcnt[gw*(AW+1)+:AW+1]),
-        .held_o        (w_held[gw*(CW+1)+:CW+1])
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .odd_i          (odd),
+        .sel_i          (ctx_sel[gw]),
+        .wr_ready_o     (wr_ready_o[gw]),
+        .wr_eof_i       (wr_eof_i),
+        .wr_commit_i    (wr_commit_i),
+        .wr_open_i      (wr_open_i),
+        .wr_queue_i     (wr_queue_i),
+        .wr_desc_i      (wr_desc_i),
+        .adm_ok_i       (adm_ok),
+        .q_quota_i      (cfg_q_quota_i),
+        .alloc_cell_i   (alloc_cell),
+        .free_nz_i      (alloc_ok),
+        .rd_free_i      (ct_rd_free & (gw == 0)),
+        .popped_i       (ct_popped & (gw == 0)),
+        .rd_cur_i       (ct_rd_cur),
+        .rd_pend_i      (ct_rd_pend & (gw == 0)),
+        .drop_i         (ct_drop & (gw == 0)),
+        .ram_we_o       (w_ram_we[gw]),
+        .ram_addr_o     (w_ram_addr[gw*AW+:AW]),
+        .alloc_o        (w_alloc[gw]),
+        .lnk_we_o       (w_lnk_we[gw]),
+        .lnk_addr_o     (w_lnk_addr[gw*CW+:CW]),
+        .lnk_data_o     (w_lnk_data[gw*CW+:CW]),
+        .splice_o       (w_splice[gw]),
+        .splice_first_o (w_sp_first[gw*CW+:CW]),
+        .splice_last_o  (w_sp_last[gw*CW+:CW]),
+        .splice_cnt_o   (w_sp_cnt[gw*(CW+1)+:CW+1]),
+        .cell_queue_o   (w_cell_queue[gw*3+:3]),
+        .commit_o       (w_commit[gw]),
+        .open_o         (w_open[gw]),
+        .close_o        (w_close[gw]),
+        .abort_open_o   (w_abort[gw]),
+        .commit_queue_o (w_cm_queue[gw*3+:3]),
+        .commit_desc_o  (w_cm_desc[gw*DESC_W+:DESC_W]),
+        .commit_first_o (w_cm_first[gw*CW+:CW]),
+        .commit_second_o(w_cm_second[gw*CW+:CW]),
+        .commit_last_o  (w_cm_last[gw*CW+:CW]),
+        .commit_wlast_o (w_cm_wlast[gw*AW+:AW]),
+        .commit_cells_o (w_cm_cells[gw*(CW+1)+:CW+1]),
+        .is_open_o      (w_is_open[gw]),
+        .wcnt_o         (w_wcnt[gw*(AW+1)+:AW+1]),
+        .held_o         (w_held[gw*(CW+1)+:CW+1])
     );
   end
 
@@ -315,6 +318,7 @@ module vg_buf_top #(
   reg     [       2:0] wcm_queue;
   reg     [DESC_W-1:0] wcm_desc;
   reg     [    CW-1:0] wcm_first;
+  reg     [    CW-1:0] wcm_second;
   reg     [    CW-1:0] wcm_last;
   reg     [    AW-1:0] wcm_wlast;
   reg     [      CW:0] wcm_cells;
@@ -339,6 +343,7 @@ module vg_buf_top #(
     wcm_queue   = 3'd0;
     wcm_desc    = {DESC_W{1'b0}};
     wcm_first   = {CW{1'b0}};
+    wcm_second  = {CW{1'b0}};
     wcm_last    = {CW{1'b0}};
     wcm_wlast   = {AW{1'b0}};
     wcm_cells   = {(CW + 1) {1'b0}};
@@ -362,6 +367,7 @@ module vg_buf_top #(
         wcm_queue   = w_cm_queue[wi_sel*3+:3];
         wcm_desc    = w_cm_desc[wi_sel*DESC_W+:DESC_W];
         wcm_first   = w_cm_first[wi_sel*CW+:CW];
+        wcm_second  = w_cm_second[wi_sel*CW+:CW];
         wcm_last    = w_cm_last[wi_sel*CW+:CW];
         wcm_wlast   = w_cm_wlast[wi_sel*AW+:AW];
         wcm_cells   = w_cm_cells[wi_sel*(CW+1)+:CW+1];
@@ -375,14 +381,19 @@ module vg_buf_top #(
   // Pops: one per even cycle (the queue control has one pop port). An idle engine (no
   // words left to request) may pop in every even cycle while the other engine is busy;
   // when both are idle, cyc_q[1] picks the one that may pop, so two pops never meet and
-  // no ready depends on a request valid.
+  // no ready depends on a request valid. The even cycle's link read belongs to a busy
+  // engine that wants its cell's link before it belongs to a pop (the pop reads its next
+  // head there): a pop waits for it, at most one even cycle, and a reading engine's link
+  // never waits for a pop.
   // ---------------------------------------------------------------------------------------
   wire    [NUM_RD-1:0] eng_idle;
+  wire    [NUM_RD-1:0] eng_lnk_want;
   reg     [NUM_RD-1:0] pop_slot;
   reg                  pop;
   reg     [       2:0] pop_queue;
   wire                 pop_ok;
   wire    [    CW-1:0] pop_first;
+  wire    [    CW-1:0] pop_second;
   wire    [    CW-1:0] pop_last;
   wire    [    AW-1:0] pop_wlast;
   wire    [DESC_W-1:0] pop_desc;
@@ -400,7 +411,7 @@ module vg_buf_top #(
     end
   end
 
-  assign rd_req_ready_o = pop_slot & eng_idle;
+  assign rd_req_ready_o = pop_slot & eng_idle & {NUM_RD{~(|eng_lnk_want)}};
 
   always @* begin
     pop       = 1'b0;
@@ -435,12 +446,14 @@ module vg_buf_top #(
       .commit_queue_i (wcm_queue),
       .commit_desc_i  (wcm_desc),
       .commit_first_i (wcm_first),
+      .commit_second_i(wcm_second),
       .commit_last_i  (wcm_last),
       .commit_wlast_i (wcm_wlast),
       .pop_i          (pop),
       .pop_queue_i    (pop_queue),
       .pop_ok_o       (pop_ok),
       .pop_first_o    (pop_first),
+      .pop_second_o   (pop_second),
       .pop_last_o     (pop_last),
       .pop_wlast_o    (pop_wlast),
       .pop_desc_o     (pop_desc),
@@ -518,6 +531,7 @@ module vg_buf_top #(
         .idle_o         (eng_idle[gr]),
         .load_i         (pop_fire[gr] & pop_ok),
         .load_first_i   (pop_first),
+        .load_second_i  (pop_second),
         .load_last_i    (pop_last),
         .load_wlast_i   (pop_wlast),
         .load_desc_i    (pop_desc),
@@ -539,6 +553,7 @@ module vg_buf_top #(
         .addr_o         (eng_addr[gr*AW+:AW]),
         .ram_rdata_i    (ram_rdata),
         .lnk_req_o      (eng_lnk_req[gr]),
+        .lnk_want_o     (eng_lnk_want[gr]),
         .lnk_addr_o     (eng_lnk_addr[gr*CW+:CW]),
         .lnk_gnt_i      (eng_lnk_gnt[gr]),
         .lnk_data_i     (lnk_rd_data),
@@ -605,14 +620,15 @@ module vg_buf_top #(
     end
   end
 
-  // The link read port outside free-list slots (even cycles): the pop's next head first,
-  // else the lowest engine that asks for its next cell's link (an engine asks once per cell).
+  // The link read port outside free-list slots (even cycles): the lowest engine that asks
+  // for its current cell's link (an engine asks once per cell, after it enters the cell),
+  // else the pop's next head (no pop is accepted while an engine wants a link).
   integer ri_lnk;
   always @* begin
     eng_lnk_gnt = {NUM_RD{1'b0}};
     lnk_rd_addr = qlnk_rd_addr;
     for (ri_lnk = NUM_RD - 1; ri_lnk >= 0; ri_lnk = ri_lnk - 1) begin
-      if (even && !pop && eng_lnk_req[ri_lnk]) begin
+      if (even && eng_lnk_req[ri_lnk]) begin
         eng_lnk_gnt         = {NUM_RD{1'b0}};
         eng_lnk_gnt[ri_lnk] = 1'b1;
         lnk_rd_addr         = eng_lnk_addr[ri_lnk*CW+:CW];

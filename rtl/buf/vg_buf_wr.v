@@ -4,8 +4,8 @@
 // vg_buf_wr: one write context of the shared packet buffer.
 // Function: takes the words of one frame at a time (one per odd cycle at most), places each
 // in the current cell (a new cell from the free list at each cell boundary), links the
-// cells and, at the last word, commits the frame (first and last cell, last word index,
-// descriptor) or splices the cells it holds back onto the free list. With CT_EN a word with
+// cells and, at the last word, commits the frame (first, second and last cell, last word
+// index, descriptor) or splices its cells back onto the free list. With CT_EN a word with
 // wr_open_i opens the frame to its queue before its end; the end then closes it (final
 // descriptor) or aborts it, and a reader of the open frame may free its cells (rd_free_i)
 // or drop it (drop_i: later words are taken but not stored, the cells left are spliced);
@@ -75,6 +75,7 @@ module vg_buf_wr #(
     output wire [       2:0] commit_queue_o,
     output wire [DESC_W-1:0] commit_desc_o,
     output wire [    CW-1:0] commit_first_o,
+    output wire [    CW-1:0] commit_second_o,
     output wire [    CW-1:0] commit_last_o,
     output wire [    AW-1:0] commit_wlast_o,
     output wire [      CW:0] commit_cells_o,
@@ -86,6 +87,7 @@ module vg_buf_wr #(
 
   localparam [CW:0] NCELLS_C = NCELLS[CW:0];
   localparam [3:0] NQ_C = NQ[3:0];
+  localparam [AW:0] WPC_C = {{(AW - WB) {1'b0}}, 1'b1, {WB{1'b0}}};  // words per cell
 
   if ((WB < 1) || (WB > 3) || (CW + WB != AW) || (DESC_W < 14)) begin : g_bad_param
     initial begin
@@ -127,6 +129,7 @@ module vg_buf_wr #(
   reg drop_d;
   reg [CW-1:0] spf_q;  // first cell still held after a drop
   reg [CW-1:0] spf_d;
+  reg [CW-1:0] sec_q;  // second cell of the frame (valid once allocated)
 
   // Queue and quota of the frame of the word on the port.
   wire [2:0] qv = first_q ? wr_queue_i : queue_q;
@@ -155,6 +158,9 @@ module vg_buf_wr #(
   wire do_open = (CT_EN != 0) & store & wr_open_i & ~open_q & ~wr_eof_i;
   wire do_alloc = store & need_cell;
   wire [CW-1:0] word_cell = need_cell ? alloc_cell_i : cur_q;
+  // The allocation for the frame's first word of its second cell: that cell is the first
+  // cell's link, handed with the commit so that a reader has it at the pop.
+  wire sec_alloc = do_alloc & (wcnt_q == WPC_C);
   wire [CW:0] held_word = held_q + {{CW{1'b0}}, do_alloc};
   // First cell the frame still holds: a reader of the open frame has freed the ones before
   // its current cell.
@@ -245,36 +251,44 @@ module vg_buf_wr #(
     end
   end
 
+  // Datapath register: the frame's second cell.
+  always @(posedge clk_i) begin
+    if (sec_alloc) begin
+      sec_q <= alloc_cell_i;
+    end
+  end
+
   // ---------------------------------------------------------------------------------------
   // Outputs: SRAM command, free-list and link operations, queue operations
   // ---------------------------------------------------------------------------------------
-  assign ram_we_o       = store;
-  assign ram_addr_o     = {word_cell, widx_q};
-  assign alloc_o        = do_alloc;
+  assign ram_we_o        = store;
+  assign ram_addr_o      = {word_cell, widx_q};
+  assign alloc_o         = do_alloc;
   // Link the previous cell of the frame to the new one, unless the reader of the open frame
   // has read and freed that cell already and takes the new cell from this allocation
   // (rd_pend_i): a freed cell's link belongs to the free list.
-  assign lnk_we_o       = do_alloc & ~first_q & ~((CT_EN != 0) & rd_pend_i);
-  assign lnk_addr_o     = cur_q;
-  assign lnk_data_o     = alloc_cell_i;
-  assign splice_o       = (end_bad | end_drop) & (held_word != {(CW + 1) {1'b0}});
-  assign splice_first_o = end_drop ? (drop_q ? spf_q : rd_cur_i) : hold_first;
-  assign splice_last_o  = do_alloc ? alloc_cell_i : cur_q;
-  assign splice_cnt_o   = held_word;
-  assign cell_queue_o   = qv;
-  assign commit_o       = end_good & ~open_q;
-  assign open_o         = do_open;
-  assign close_o        = end_good & open_q;
-  assign abort_open_o   = end_bad & open_q;
-  assign commit_queue_o = qv;
-  assign commit_desc_o  = wr_desc_i;
-  assign commit_first_o = first_q ? alloc_cell_i : head_q;
-  assign commit_last_o  = word_cell;
-  assign commit_wlast_o = wcnt_q[AW-1:0];
-  assign commit_cells_o = held_word;
-  assign is_open_o      = open_q;
-  assign wcnt_o         = wcnt_q;
-  assign held_o         = held_q;
+  assign lnk_we_o        = do_alloc & ~first_q & ~((CT_EN != 0) & rd_pend_i);
+  assign lnk_addr_o      = cur_q;
+  assign lnk_data_o      = alloc_cell_i;
+  assign splice_o        = (end_bad | end_drop) & (held_word != {(CW + 1) {1'b0}});
+  assign splice_first_o  = end_drop ? (drop_q ? spf_q : rd_cur_i) : hold_first;
+  assign splice_last_o   = do_alloc ? alloc_cell_i : cur_q;
+  assign splice_cnt_o    = held_word;
+  assign cell_queue_o    = qv;
+  assign commit_o        = end_good & ~open_q;
+  assign open_o          = do_open;
+  assign close_o         = end_good & open_q;
+  assign abort_open_o    = end_bad & open_q;
+  assign commit_queue_o  = qv;
+  assign commit_desc_o   = wr_desc_i;
+  assign commit_first_o  = first_q ? alloc_cell_i : head_q;
+  assign commit_second_o = sec_alloc ? alloc_cell_i : sec_q;
+  assign commit_last_o   = word_cell;
+  assign commit_wlast_o  = wcnt_q[AW-1:0];
+  assign commit_cells_o  = held_word;
+  assign is_open_o       = open_q;
+  assign wcnt_o          = wcnt_q;
+  assign held_o          = held_q;
 
 endmodule
 `resetall

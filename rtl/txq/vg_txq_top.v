@@ -14,7 +14,7 @@
 // Handshakes: AXI4-Stream rules on s_axis_*, deq_* and tx_*; s_axis_tready_o is low while
 // the FIFO is full (buffer back-pressure, or a cut-through frame held for room).
 // deq_*_ready_o (registers) is high in even cycles while the buffer engine has requested
-// every word of its previous frame and the output engine does not block pops.
+// its previous frame's words, no engine fetches a cell link and the output does not block.
 // Bad host frames (TKEEP hole or all zero, TDEST >= NUM_CLASSES, over the class limit) and
 // frames of a discarding class without room are discarded and counted; a requesting one
 // that never opened raises evt_ts_disc_o 1 cycle after its TLAST (error completion).

@@ -183,6 +183,8 @@ bind vg_buf_rd vg_buf_rd_chk #(
     .act_q     (act_q),
     .pend_q    (pend_q),
     .wr_alloc_i(wr_alloc_i),
+    .lnk_want_o(lnk_want_o),
+    .lnk_gnt_i (lnk_gnt_i),
     .cur_cell  ({1'b0, {(AW - CW) {1'b0}}, cur_q}),
     .alloc_cell({1'b0, {(AW - CW) {1'b0}}, wr_alloc_cell_i})
 );

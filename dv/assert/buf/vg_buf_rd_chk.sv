@@ -4,7 +4,9 @@
 // that the SRAM returns; an open frame is never read past the words its writer has
 // stored; an engine that read a cell's last word ahead of the writer's next cell requests
 // nothing until the writer allocates it, and then reads that cell; close, abort and drop
-// reach only an engine that holds a frame.
+// reach only an engine that holds a frame. The link of the engine's current cell, once
+// wanted, is granted within 4 cycles (two even cycles: the other engine's request at most
+// once before it; pops wait for it), which bounds the reads of a frame popped closed.
 module vg_buf_rd_chk #(
     parameter int PF_DEPTH = 8,
     parameter int CRW      = 4,
@@ -30,6 +32,8 @@ module vg_buf_rd_chk #(
     input logic           act_q,
     input logic           pend_q,
     input logic           wr_alloc_i,
+    input logic           lnk_want_o,
+    input logic           lnk_gnt_i,
     input logic [   AW:0] cur_cell,
     input logic [   AW:0] alloc_cell
 );
@@ -69,6 +73,22 @@ module vg_buf_rd_chk #(
       alloc_cell
   ))
   else $error("vg_buf_rd_chk: engine did not move to the cell its writer allocated");
+
+  // Cycles the current cell's link has been wanted and not granted.
+  int unsigned lnk_wait_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) lnk_wait_q <= 0;
+    else if (!lnk_want_o || lnk_gnt_i || drop_i) lnk_wait_q <= 0;
+    else lnk_wait_q <= lnk_wait_q + 1;
+  end
+
+  a_lnk_wait :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lnk_wait_q <= 3)
+  else $error("vg_buf_rd_chk: cell link wanted for %0d cycles without a grant", lnk_wait_q);
+
+  a_lnk_gnt_want :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lnk_gnt_i |-> lnk_want_o)
+  else $error("vg_buf_rd_chk: cell link granted without being wanted");
 
   a_close_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni) close_i || abort_i |-> open_q && act_q)

@@ -6,7 +6,11 @@
 // reads only in even cycles; one read grant at a time. Cells: free + being written + queued
 // + being read = the cell count every cycle (queued cells counted here from the frame
 // operations); the per-queue counts add up to the cells in use; an allocation never takes
-// a queue past its quota nor takes a cell that another queue's reserve needs.
+// a queue past its quota nor takes a cell that another queue's reserve needs. No wait
+// inside a frame popped closed: for a consumer that takes each word of the frame 4 or
+// more cycles after the one before (the TX engine's four 64-bit beats), word n is at the
+// output from 4n cycles after the frame's first word was, whatever the other engine and
+// the pops do.
 module vg_buf_top_chk #(
     parameter int NUM_QUEUES = 8,
     parameter int BUF_BYTES  = 65536,
@@ -281,6 +285,83 @@ module vg_buf_top_chk #(
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         rd_drop_i[r] && CT_EN != 0 |-> held_frames_q + (req_fire ? 1 : 0) <= 1)
     else $error("vg_buf_top_chk: engine %0d drop while a later frame is popped", r);
+
+    // ---- no wait inside a frame popped closed, for a consumer of one word per 4 cycles ----
+    // Frames popped to the engine whose last word has not been taken, oldest first: bit i
+    // of closed_q is set for a frame popped closed. For the oldest: its first word has
+    // been at the output (since v0_q cycles), its words taken, the cycles since the last
+    // take, and whether every take of it came 4 or more cycles after the one before.
+    logic        [3:0] closed_q;
+    int unsigned       nfr_q;
+    logic              started_q;
+    int unsigned       since_v0_q;
+    int unsigned       taken_q;
+    int unsigned       since_take_q;
+    logic              paced_q;
+    logic              eof_fire;
+    logic              started;
+    int unsigned       elapsed;
+    assign eof_fire = fire && rd_eof_o[r];
+    assign started  = started_q || (nfr_q != 0 && rd_valid_o[r]);
+    assign elapsed  = started_q ? since_v0_q : 0;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      logic        [3:0] c;
+      int unsigned       n;
+      if (!rst_ni) begin
+        closed_q     <= '0;
+        nfr_q        <= 0;
+        started_q    <= 1'b0;
+        since_v0_q   <= 0;
+        taken_q      <= 0;
+        since_take_q <= 0;
+        paced_q      <= 1'b1;
+      end else if (rd_drop_i[r] && CT_EN != 0) begin
+        closed_q  <= '0;
+        nfr_q     <= 0;
+        started_q <= 1'b0;
+        taken_q   <= 0;
+        paced_q   <= 1'b1;
+      end else begin
+        c = closed_q;
+        n = nfr_q;
+        if (eof_fire && n != 0) begin
+          c = c >> 1;
+          n = n - 1;
+        end
+        if (req_fire && pop_ok && n < 4) begin
+          c[n] = !pop_open;
+          n    = n + 1;
+        end
+        closed_q <= c;
+        nfr_q    <= n;
+        if (eof_fire) begin
+          started_q <= 1'b0;
+          taken_q   <= 0;
+          paced_q   <= 1'b1;
+        end else begin
+          started_q  <= started;
+          since_v0_q <= started_q ? since_v0_q + 1 : 1;
+          if (fire) begin
+            taken_q <= taken_q + 1;
+            if (taken_q != 0 && since_take_q < 4) paced_q <= 1'b0;
+          end
+        end
+        since_take_q <= fire ? 1 : (since_take_q < 16 ? since_take_q + 1 : since_take_q);
+      end
+    end
+
+    a_rd_no_wait :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        nfr_q != 0 && closed_q[0] && started && paced_q && elapsed >= 4 * taken_q &&
+        !(rd_drop_i[r] && CT_EN != 0) |-> rd_valid_o[r])
+    else
+      $error(
+          "vg_buf_top_chk: engine %0d has no word %0d of a stored frame %0d cycles after its first",
+          r,
+          taken_q,
+          elapsed
+      );
 
     a_req_hold :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -1,9 +1,10 @@
 // vg_txq_eng_chk: assertions for vg_txq_eng, bound by module name.
 // Both sides follow the AXI4-Stream hold rule; output beats carry 1..8 bytes, 8 except on
 // eof; frames are whole (sof after eof) with constant sideband; inside a frame the output
-// has a beat in every cycle (an underrun ends the frame with an eof beat carrying err
-// instead); err only on an eof beat and only on a cut-through frame; a good frame's byte
-// count equals its length field (at most the provisional length for a cut-through frame);
+// has a beat in every cycle: a stored frame's words always come in time, and a cut-through
+// frame that runs dry ends with an eof beat carrying err instead; err only on an eof beat
+// and only on a cut-through frame; a good frame's byte count equals its length field (at
+// most the provisional length for a cut-through frame);
 // every pop gives exactly one eof beat; no pop while the engine blocks pops; a drop is
 // followed by the error beat, and the buffer sends no word between a drop and the next pop.
 // Under the quiesce hold no frame starts: a first beat appears only if it was there before.
@@ -96,9 +97,13 @@ module vg_txq_eng_chk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) fire && !tx_sof_o |-> side == side_q)
   else $error("vg_txq_eng_chk: frame sideband changed inside a frame");
 
+  a_no_gap_stored :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_frame_q && !ct_q |-> tx_valid_o)
+  else $error("vg_txq_eng_chk: no beat inside a stored frame (its next word came late)");
+
   a_no_gap :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) in_frame_q |-> tx_valid_o)
-  else $error("vg_txq_eng_chk: no beat inside a frame (an underrun must end the frame)");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_frame_q && ct_q |-> tx_valid_o)
+  else $error("vg_txq_eng_chk: no beat inside a cut-through frame (an underrun must end it)");
 
   a_err_eof :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tx_valid_o && tx_err_o |-> tx_eof_o)

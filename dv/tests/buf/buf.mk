@@ -7,7 +7,8 @@
 BUF_SHAPES  := gw_tx gw_rx sp_tx sp_rx
 BUF_KINDS   := random full quota reset
 BUF_TESTS   := $(foreach s,$(BUF_SHAPES),$(foreach k,$(BUF_KINDS),buf_$(s)_$(k))) \
-               buf_gw_rx_abort buf_sp_rx_abort buf_gw_tx_pace buf_sp_tx_pace
+               buf_gw_rx_abort buf_sp_rx_abort buf_gw_tx_pace buf_sp_tx_pace \
+               buf_gw_tx_stream buf_sp_tx_stream
 TEST_NAMES  += $(BUF_TESTS)
 BUF_SRCS    := $(wildcard rtl/buf/*.v rtl/common/generic/*.v $(RTL_INC_DEPS) dv/assert/common/*.sv \
                dv/assert/buf/*.sv dv/tests/buf/*)
@@ -62,7 +63,9 @@ BUF_RUNS := \
   gw_rx:abort:318 \
   sp_rx:abort:319 \
   gw_tx:pace:320 \
-  sp_tx:pace:321
+  sp_tx:pace:321 \
+  gw_tx:stream:322 \
+  sp_tx:stream:323
 
 buf_field = $(word $(2),$(subst :, ,$(1)))
 define buf_test_rule

@@ -14,5 +14,6 @@ package buf_pkg;
   `include "buf_test_reset.svh"
   `include "buf_test_abort.svh"
   `include "buf_test_pace.svh"
+  `include "buf_test_stream.svh"
   `include "buf_test_factory.svh"
 endpackage

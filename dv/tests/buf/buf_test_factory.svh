@@ -29,6 +29,10 @@ class buf_test_factory;
         buf_test_pace t = new(name, cfg, vif);
         return t;
       end
+      "stream": begin
+        buf_test_stream t = new(name, cfg, vif);
+        return t;
+      end
       default: return null;
     endcase
   endfunction
