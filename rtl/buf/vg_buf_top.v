@@ -16,7 +16,8 @@
 // cycles unless context k's next word needs a cell that its queue may not take (an abort
 // word never waits); rd_req_ready_o[r] is high in even cycles while engine r has no words
 // left to request (both idle: alternate even cycles) and no busy engine wants its cell's
-// link in that cycle. No ready depends on a valid.
+// link in that cycle. No ready depends on a valid. evt_q_abort_o (registered, one cycle):
+// an open frame that no engine had popped was taken off its queue by its writer's abort.
 // Clock domains: clk_i only. Reset: asynchronous, active low; all cells free, queues empty.
 // Parameters: NUM_QUEUES 1..8; BUF_BYTES 4096..65536, power of two; CELL_BYTES 64 or 256;
 // NUM_RD 1 or 2; NUM_WR 1 or 2; CT_EN 0 or 1 (1 needs NUM_WR = 1); DESC_W >= 14.
@@ -69,6 +70,8 @@ module vg_buf_top #(
     output wire [           NUM_RD-1:0] rd_err_o,
     output wire [    NUM_RD*DESC_W-1:0] rd_desc_o,
     input  wire [           NUM_RD-1:0] rd_drop_i,
+    // an open frame that no engine popped was aborted and taken off its queue (CT_EN)
+    output wire                         evt_q_abort_o,
     // protocol error of a requester
     output wire                         evt_underflow_o
 );
@@ -660,15 +663,26 @@ module vg_buf_top #(
   // Cells each engine still holds: observed by the bound checker only.
   wire unused_eng_held = ^eng_held;
 
-  assign ct_popped    = (CT_EN != 0) & ct_popped_r;
-  assign ct_rd_cur    = ct_rd_cur_r;
-  assign ct_rd_free   = (CT_EN != 0) & ct_rd_free_r;
-  assign ct_drop      = (CT_EN != 0) & ct_drop_r;
-  assign ct_rd_pend   = (CT_EN != 0) & ct_rd_pend_r;
-  assign splice       = wsplice | dsp_take;
-  assign splice_first = dsp_take ? dsp_first : wsp_first;
-  assign splice_last  = dsp_take ? dsp_last : wsp_last;
-  assign splice_cnt   = dsp_take ? dsp_cnt : wsp_cnt;
+  // The open frame taken off its queue by an abort, reported to the writer's owner.
+  reg  evt_q_abort_q;
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evt_q_abort_q <= 1'b0;
+    end else begin
+      evt_q_abort_q <= (CT_EN != 0) & q_abort;
+    end
+  end
+  assign evt_q_abort_o = evt_q_abort_q;
+
+  assign ct_popped     = (CT_EN != 0) & ct_popped_r;
+  assign ct_rd_cur     = ct_rd_cur_r;
+  assign ct_rd_free    = (CT_EN != 0) & ct_rd_free_r;
+  assign ct_drop       = (CT_EN != 0) & ct_drop_r;
+  assign ct_rd_pend    = (CT_EN != 0) & ct_rd_pend_r;
+  assign splice        = wsplice | dsp_take;
+  assign splice_first  = dsp_take ? dsp_first : wsp_first;
+  assign splice_last   = dsp_take ? dsp_last : wsp_last;
+  assign splice_cnt    = dsp_take ? dsp_cnt : wsp_cnt;
 
   // ---------------------------------------------------------------------------------------
   // Cell accounting and admission

@@ -337,6 +337,7 @@ module vg_rxcb_top #(
   wire [            NC-1:0] q_room;
   wire [         NC*16-1:0] q_frames;
   wire                      buf_underflow;
+  wire                      unused_q_abort;  // no open frame without cut-through
 
   // Two write contexts (0 express, 1 preemptable), no cut-through: every RX frame is
   // stored whole before it is popped.
@@ -383,12 +384,13 @@ module vg_rxcb_top #(
       .rd_err_o        (rw_err),
       .rd_desc_o       (rw_desc),
       .rd_drop_i       (1'b0),
+      .evt_q_abort_o   (unused_q_abort),
       .evt_underflow_o (buf_underflow)
   );
 
   // Without cut-through no frame is open toward the reader, none ends in error on the
   // read side and the room flags (for a writer that waits) are not used.
-  wire             unused_ct = &{1'b0, q_head_open, q_room, rw_err};
+  wire             unused_ct = &{1'b0, q_head_open, q_room, rw_err, unused_q_abort};
 
   // Frame counts and sof are not needed here; an underflow cannot occur (vg_rxcb_rd pops
   // only non-empty queues; checked by the bound checker).

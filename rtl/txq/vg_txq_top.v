@@ -17,7 +17,7 @@
 // its previous frame's words, no engine fetches a cell link and the output does not block.
 // Bad host frames (TKEEP hole or all zero, TDEST >= NUM_CLASSES, over the class limit) and
 // frames of a discarding class without room are discarded and counted; a requesting one
-// that never opened raises evt_ts_disc_o 1 cycle after its TLAST (error completion).
+// that never opened, or opened and was taken off its queue unpopped, raises evt_ts_disc_o.
 // Clocks: s_axis_* in clk_host_i, the rest in clk_core_i. Resets: asynchronous, active low,
 // one per domain, asserted together (FIFO rule). Parameters: HOST_DATA_W 64 or 128;
 // NUM_CLASSES 2..8; BUF_BYTES 4096..65536 (power of two); CELL_BYTES 64 or 256.
@@ -287,6 +287,8 @@ module vg_txq_top #(
   wire                  wr_stat_valid;
   wire [           2:0] wr_stat_cls;
   wire [           2:0] wr_stat_reason;
+  // the buffer took the writer's open frame off its queue (aborted before any pop)
+  wire                  buf_q_abort;
 
   vg_txq_wr #(
       .HOST_DATA_W(HOST_DATA_W),
@@ -322,6 +324,7 @@ module vg_txq_top #(
       .ts_disc_tsid_o   (ts_disc_tsid_o),
       .ts_disc_cls_o    (ts_disc_cls_o),
       .ts_disc_ready_i  (ts_disc_ready_i),
+      .evt_q_abort_i    (buf_q_abort),
       .stat_txq_valid_o (wr_stat_valid),
       .stat_txq_cls_o   (wr_stat_cls),
       .stat_txq_reason_o(wr_stat_reason),
@@ -422,6 +425,7 @@ module vg_txq_top #(
       .rd_err_o        (rd_err),
       .rd_desc_o       (rd_desc),
       .rd_drop_i       (rd_drop),
+      .evt_q_abort_o   (buf_q_abort),
       .evt_underflow_o (unused_underflow)
   );
 

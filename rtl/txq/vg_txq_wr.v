@@ -10,15 +10,16 @@
 // with word cfg_ct_start_i (0 acts as 1) under a provisional descriptor (length = class
 // limit). A failing frame is discarded: words already handed over are aborted (one abort
 // word; an open frame then ends in error on the line), the rest is consumed and dropped,
-// and at TLAST one counter (TDEST, room, TKEEP, length, in that order) and evt_drop_o;
-// a discarded frame that requested a timestamp and never opened also raises
-// evt_ts_disc_o with its ID and class (an open one ends in error on the line instead).
+// and at TLAST one counter (TDEST, room, TKEEP, length, in that order) and evt_drop_o.
+// A discarded frame that requested a timestamp raises evt_ts_disc_o with its ID and class
+// if it never opened, or if it opened and the buffer took it off its queue (evt_q_abort_i,
+// the cycle after it took the abort word); a popped one ends in error on the line instead.
 // Latency: a word leaves in the cycle after its last beat is taken; it waits in the
 // output register until the buffer takes it.
 // Handshake: in_ready_o = output register empty or being emptied, and not the first beat
 // of a cut-through frame held for room (class without room, cfg_admit_drop_i clear), nor a
-// first beat while ts_disc_ready_i is low; never depends on in_valid_i.
-// Reset: asynchronous, active low; no frame in progress, counters zero.
+// first beat while ts_disc_ready_i is low or an open frame's abort is not yet answered;
+// never depends on in_valid_i. Reset: asynchronous, active low; no frame, counters zero.
 // Parameters: HOST_DATA_W 64 or 128, NUM_CLASSES 2..8, DESC_W 27.
 module vg_txq_wr #(
     parameter integer HOST_DATA_W = 128,
@@ -61,6 +62,8 @@ module vg_txq_wr #(
     output wire [               7:0] ts_disc_tsid_o,
     output wire [               2:0] ts_disc_cls_o,
     input  wire                      ts_disc_ready_i,    // a frame may start
+    // the buffer took the open frame off its queue (the cycle after its abort word)
+    input  wire                      evt_q_abort_i,
     // discard record for the statistics unit (one cycle per discarded frame)
     output wire                      stat_txq_valid_o,
     output wire [               2:0] stat_txq_cls_o,
@@ -206,8 +209,12 @@ module vg_txq_wr #(
   // its last word (a frame that ends sooner is committed whole).
   wire         opening = ct_frame & ~open_q & ~in_last_i & (wn_q >= start_m1_q);
 
-  // A frame starts only while the error-completion queue can take its discard event.
-  assign in_ready_o = (~wo_valid_q | wr_ready_i) & ~hold & (~first_q | ts_disc_ready_i);
+  // A frame starts only while the error-completion queue can take its discard event, and
+  // not before the buffer has answered the abort of an open frame (its event comes then).
+  reg          ab_wait_q;  // the abort word of an open frame is in the output register
+  reg          ab_ans_q;  // it was taken in the last cycle: the buffer's answer is on evt_q_abort_i
+  wire         ts_gate = ts_disc_ready_i & ~ab_wait_q & ~ab_ans_q;
+  assign in_ready_o = (~wo_valid_q | wr_ready_i) & ~hold & (~first_q | ts_gate);
 
   integer si;
   always @* begin
@@ -293,6 +300,25 @@ module vg_txq_wr #(
   wire       ts_disc = drop_end & user[VG_TX_TUSER_TSREQ] & ~open_q;
   reg        ts_disc_q;
   reg  [7:0] ts_disc_tsid_q;
+  reg  [2:0] ts_disc_cls_q;
+  // ... or after it opened, taken off its queue by the buffer before any engine popped it
+  // (a popped frame reaches the framer, whose end event gives its completion). The first
+  // beat gate above keeps the next frame's discard event after this one.
+  wire       ab_load = beat & err_now & sent_q & open_q;
+  reg        ab_tsreq_q;
+  reg  [7:0] ab_tsid_q;
+  reg  [2:0] ab_cls_q;
+  wire       ts_abort = ab_ans_q & evt_q_abort_i & ab_tsreq_q;
+  reg        ab_wait_d;
+
+  always @* begin
+    ab_wait_d = ab_wait_q;
+    if (ab_load) begin
+      ab_wait_d = 1'b1;
+    end else if (wo_take) begin
+      ab_wait_d = 1'b0;
+    end
+  end
 
   always @* begin
     case (reason_d)
@@ -305,9 +331,20 @@ module vg_txq_wr #(
 
   always @(posedge clk_i) begin
     if (drop_end) begin
-      stat_reason_q  <= stat_reason_d;
-      stat_cls_q     <= dest;
+      stat_reason_q <= stat_reason_d;
+      stat_cls_q    <= dest;
+    end
+    if (ab_load) begin
+      ab_tsreq_q <= user[VG_TX_TUSER_TSREQ];
+      ab_tsid_q  <= user[VG_TX_TUSER_TSID_LSB+:VG_TSID_W];
+      ab_cls_q   <= dest;
+    end
+    if (ts_disc) begin
       ts_disc_tsid_q <= user[VG_TX_TUSER_TSID_LSB+:VG_TSID_W];
+      ts_disc_cls_q  <= dest;
+    end else if (ts_abort) begin
+      ts_disc_tsid_q <= ab_tsid_q;
+      ts_disc_cls_q  <= ab_cls_q;
     end
   end
 
@@ -316,7 +353,7 @@ module vg_txq_wr #(
   assign stat_txq_reason_o = stat_reason_q;
   assign evt_ts_disc_o     = ts_disc_q;
   assign ts_disc_tsid_o    = ts_disc_tsid_q;
-  assign ts_disc_cls_o     = stat_cls_q;
+  assign ts_disc_cls_o     = ts_disc_cls_q;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -335,6 +372,8 @@ module vg_txq_wr #(
       evt_q      <= 1'b0;
       refused_q  <= 1'b0;
       ts_disc_q  <= 1'b0;
+      ab_wait_q  <= 1'b0;
+      ab_ans_q   <= 1'b0;
     end else begin
       start_m1_q <= start_m1_d;
       first_q    <= first_d;
@@ -350,7 +389,9 @@ module vg_txq_wr #(
       wo_valid_q <= wo_valid_d;
       evt_q      <= drop_end;
       refused_q  <= wo_valid_q & ~wr_ready_i;
-      ts_disc_q  <= ts_disc;
+      ts_disc_q  <= ts_disc | ts_abort;
+      ab_wait_q  <= ab_wait_d;
+      ab_ans_q   <= ab_wait_q & wo_take;
     end
   end
 
@@ -419,7 +460,7 @@ module vg_txq_wr #(
   assign wr_queue_o      = wo_queue_q;
   assign wr_desc_o       = wo_desc_q;
   assign evt_drop_o      = evt_q;
-  assign sts_idle_o      = first_q & ~wo_valid_q & ~evt_q;
+  assign sts_idle_o      = first_q & ~wo_valid_q & ~evt_q & ~ab_ans_q & ~ts_disc_q;
   assign sts_room_wait_o = (in_valid_i & hold) | (wo_valid_q & ~wr_ready_i & refused_q);
 
 endmodule

@@ -54,6 +54,8 @@ bind vg_buf_top vg_buf_top_chk #(
     .pop_ok          (pop_ok),
     .pop_open        (pop_open),
     .pop_wlast       (pop_wlast),
+    .evt_q_abort_o   (evt_q_abort_o),
+    .wabort          (wabort),
     .eng_held        (eng_held),
     .eng_dsp         (eng_dsp),
     .eng_dsp_cnt     (eng_dsp_cnt),

@@ -10,7 +10,8 @@
 // inside a frame popped closed: for a consumer that takes each word of the frame 4 or
 // more cycles after the one before (the TX engine's four 64-bit beats), word n is at the
 // output from 4n cycles after the frame's first word was, whatever the other engine and
-// the pops do.
+// the pops do. evt_q_abort_o pulses once, the cycle after an abort word of an open frame
+// that no engine holds.
 module vg_buf_top_chk #(
     parameter int NUM_QUEUES = 8,
     parameter int BUF_BYTES  = 65536,
@@ -67,6 +68,8 @@ module vg_buf_top_chk #(
     input logic                     pop_ok,
     input logic                     pop_open,
     input logic [           AW-1:0] pop_wlast,
+    input logic                     evt_q_abort_o,
+    input logic                     wabort,
     input logic [NUM_RD*(CW+1)-1:0] eng_held,
     input logic [       NUM_RD-1:0] eng_dsp,
     input logic [NUM_RD*(CW+1)-1:0] eng_dsp_cnt,
@@ -175,6 +178,14 @@ module vg_buf_top_chk #(
   a_no_underflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !evt_underflow_o)
   else $error("vg_buf_top_chk: pop of an empty queue");
+
+  // ---- removal of an open frame that no engine popped ----
+  logic q_abort_now;
+  assign q_abort_now = CT_EN != 0 && wabort && eng_open == '0;
+
+  a_q_abort :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) evt_q_abort_o == $past(q_abort_now))
+  else $error("vg_buf_top_chk: evt_q_abort_o does not follow the abort of an unpopped frame");
 
   // ---- cell conservation ----
   // Cells of frames in the queues: a stored frame's cells join at its commit or at the

@@ -61,6 +61,7 @@ bind vg_txq_wr vg_txq_wr_chk #(
     .ts_disc_tsid_o   (ts_disc_tsid_o),
     .ts_disc_cls_o    (ts_disc_cls_o),
     .ts_disc_ready_i  (ts_disc_ready_i),
+    .evt_q_abort_i    (evt_q_abort_i),
     .stat_txq_valid_o (stat_txq_valid_o),
     .stat_txq_reason_o(stat_txq_reason_o)
 );

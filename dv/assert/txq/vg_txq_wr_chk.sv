@@ -7,8 +7,11 @@
 // room is not taken unless the class discards on room, and a first beat is held only in
 // that case (while the output register has space). Every discarded frame gives one
 // statistics record, with evt_drop_o, and its reason is one of the writer's (0..3). A first
-// beat is taken only with ts_disc_ready_i; evt_ts_disc_o comes only with evt_drop_o, for
-// a frame that requested a timestamp, with that frame's ID and class.
+// beat is taken only with ts_disc_ready_i, and not in the cycle an open frame's abort word
+// is taken nor in the next (the buffer's answer). evt_ts_disc_o comes for a requesting
+// frame, with its ID and class, either with evt_drop_o of a frame that never opened, or
+// the cycle after the buffer reports that it took the open frame off its queue
+// (evt_q_abort_i); every such report for a requesting frame gives it.
 module vg_txq_wr_chk #(
     parameter int HOST_DATA_W = 128,
     parameter int NUM_CLASSES = 8,
@@ -42,6 +45,7 @@ module vg_txq_wr_chk #(
     input logic [               7:0] ts_disc_tsid_o,
     input logic [               2:0] ts_disc_cls_o,
     input logic                      ts_disc_ready_i,
+    input logic                      evt_q_abort_i,
     input logic                      stat_txq_valid_o,
     input logic [               2:0] stat_txq_reason_o
 );
@@ -58,6 +62,12 @@ module vg_txq_wr_chk #(
   logic [11:0] cur_req_q;  // {TSREQ, ID, TDEST} of the frame being taken
   logic [11:0] cur_req;
   logic [11:0] end_req_q;  // ... of the frame whose last beat was taken last
+  logic        cur_opened_q;  // the frame being taken has had its opening word written
+  logic        end_opened_q;  // ... the frame whose last beat was taken last
+  logic        ab_fire;  // the abort word of an opened frame is taken
+  logic        ab_fire_q;  // ... in the last cycle: the buffer's answer is due now
+  logic        ab_ans_q;  // the buffer took that frame off its queue (last cycle)
+  logic [11:0] ab_req_q;  // {TSREQ, ID, class} of that frame, from its abort word
 
   assign cur_req = in_first_q ? {in_user_i[0], in_user_i[8:1], in_dest_i} : cur_req_q;
 
@@ -65,18 +75,34 @@ module vg_txq_wr_chk #(
   assign bfire   = in_valid_i && in_ready_o;
   assign qok     = 4'(wr_queue_o) < 4'(NUM_CLASSES);
   assign qlim    = qok ? lim_i[15*wr_queue_o+:15] : 15'd0;
+  assign ab_fire = wfire && wr_eof_o && !wr_commit_o && wr_opened_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_first_q  <= 1'b1;
-      cur_req_q   <= '0;
-      end_req_q   <= '0;
-      wr_in_q     <= 1'b0;
-      wr_opened_q <= 1'b0;
+      in_first_q   <= 1'b1;
+      cur_req_q    <= '0;
+      end_req_q    <= '0;
+      wr_in_q      <= 1'b0;
+      wr_opened_q  <= 1'b0;
+      cur_opened_q <= 1'b0;
+      end_opened_q <= 1'b0;
+      ab_fire_q    <= 1'b0;
+      ab_ans_q     <= 1'b0;
+      ab_req_q     <= '0;
     end else begin
       if (bfire) in_first_q <= in_last_i;
       if (bfire) cur_req_q <= cur_req;
       if (bfire && in_last_i) end_req_q <= cur_req;
+      // an opening word is taken no later than the frame's last beat
+      if (bfire && in_last_i) begin
+        end_opened_q <= cur_opened_q || (wfire && wr_open_o);
+        cur_opened_q <= 1'b0;
+      end else if (wfire && wr_open_o) begin
+        cur_opened_q <= 1'b1;
+      end
+      ab_fire_q <= ab_fire;
+      ab_ans_q  <= ab_fire_q && evt_q_abort_i;
+      if (ab_fire) ab_req_q <= {wr_desc_o[14], wr_desc_o[22:15], wr_desc_o[25:23]};
       if (wfire) begin
         wr_in_q     <= !wr_eof_o;
         wr_opened_q <= wr_eof_o ? 1'b0 : (wr_opened_q || wr_open_o);
@@ -156,7 +182,7 @@ module vg_txq_wr_chk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       in_first_q && 4'(in_dest_i) < 4'(NUM_CLASSES) &&
       (q_room_i[in_dest_i] || !cfg_ct_en_i[in_dest_i] || cfg_preempt_map_i[in_dest_i]) &&
-      (!wr_valid_o || wr_ready_i) && ts_disc_ready_i |-> in_ready_o)
+      (!wr_valid_o || wr_ready_i) && ts_disc_ready_i && !ab_fire && !ab_fire_q |-> in_ready_o)
   else $error("vg_txq_wr_chk: first beat of class %0d held by admission", in_dest_i);
 
   a_drop_record :
@@ -168,10 +194,25 @@ module vg_txq_wr_chk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) bfire && in_first_q |-> ts_disc_ready_i)
   else $error("vg_txq_wr_chk: frame started while the error-completion queue was not ready");
 
-  a_ts_disc :
+  a_first_after_abort :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      evt_ts_disc_o |-> evt_drop_o && end_req_q[11] && ts_disc_tsid_o == end_req_q[10:3] &&
-      ts_disc_cls_o == end_req_q[2:0])
+      bfire && in_first_q |-> !ab_fire && !ab_fire_q)
+  else $error("vg_txq_wr_chk: frame started before the buffer answered an open frame's abort");
+
+  logic disc_ok;
+  logic abort_ok;
+  assign disc_ok = evt_drop_o && !end_opened_q && end_req_q[11] &&
+      ts_disc_tsid_o == end_req_q[10:3] && ts_disc_cls_o == end_req_q[2:0];
+  assign abort_ok = ab_ans_q && ab_req_q[11] && ts_disc_tsid_o == ab_req_q[10:3] &&
+      ts_disc_cls_o == ab_req_q[2:0];
+
+  a_ts_disc :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) evt_ts_disc_o |-> disc_ok || abort_ok)
   else $error("vg_txq_wr_chk: error completion event without a discarded requesting frame");
+
+  a_ts_abort :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ab_ans_q && ab_req_q[11] |-> evt_ts_disc_o)
+  else $error("vg_txq_wr_chk: open frame taken off its queue without its error completion");
 
 endmodule
