@@ -1222,7 +1222,14 @@ queues). Tests ``buf_<shape>_<kind>`` (``make test-buf_<shape>_<kind>``), one se
   at their first word, written at one word per 4 cycles (a writer at the sensor-port line
   rate) into one queue and read by one engine without back-pressure; every word after a
   frame's first must leave the engine within 5 cycles of its write (an open frame is
-  read no further than written, with no other wait, also across cell boundaries).
+  read no further than written, with no other wait, also across cell boundaries);
+* ``stream`` (TX shapes, ``buf_gw_tx_stream``, ``buf_sp_tx_stream``): 400 stored frames of
+  1 word up to 24 cells (40 % of at most two cells) on every queue, written without gaps,
+  popped by both engines as soon as they are ready, each engine read as the TX queue
+  manager's engine reads (one 64-bit beat per cycle, the word taken with its fourth beat:
+  both engines stream at the line rate at once); no cycle inside a stored frame may find
+  the reader without the frame's next word (the output never has a gap inside a frame, a
+  stored frame is sent whole).
 
 The model (``buf_model.svh``) gives every cell one owner: free, a frame being written (its
 context), a frame queued (its queue, open or complete) or a frame being read (its engine).

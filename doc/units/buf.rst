@@ -4,10 +4,11 @@ Shared packet buffer ``vg_buf_top``
 
 Folder ``rtl/buf``, file list ``rtl/buf/buf.f``. The ports and parameters are those of
 "Shared packet buffer" and "Shared packet buffer: write contexts, cut-through and
-admission" in the architecture specification; this page adds none and states how they are
-built. The TX queue manager holds one instance with two read engines (express and
-preemptable), one write context and cut-through; the RX classifier and buffer holds one
-with one read engine and two write contexts (express and preemptable frames).
+admission" in the architecture specification, with ``evt_q_abort_o`` of "Pause at every
+transmit wait point, open-frame discards and list-window strobes"; this page adds none and
+states how they are built. The TX queue manager holds one instance with two read engines
+(express and preemptable), one write context and cut-through; the RX classifier and buffer
+holds one with one read engine and two write contexts (express and preemptable frames).
 
 Parameters: ``NUM_QUEUES`` 1..8, ``BUF_BYTES`` 4096..65536 (power of two), ``CELL_BYTES``
 64 or 256, ``NUM_RD`` 1 or 2, ``NUM_WR`` 1 or 2, ``CT_EN`` 0 or 1 (1 needs ``NUM_WR`` = 1:
@@ -46,12 +47,13 @@ module                 function
                        descriptor cache, frame and byte counters, the open frame in a queue
 ``vg_buf_rd``          one read engine: follows a popped frame's cells, requests one SRAM
                        word per granted slot, frees each cell after its last word, reads an
-                       open frame no further than written, fetches the next cell's link
-                       ahead, queues the words in an 8-word prefetch buffer (``vg_buf_pf``,
-                       storage in ``vg_ram_2c``)
+                       open frame no further than written, takes a stored frame's second
+                       cell with the pop and fetches each later cell's link while it reads
+                       the cell, queues the words in an 8-word prefetch buffer
+                       (``vg_buf_pf``, storage in ``vg_ram_2c``)
 ``vg_buf_top``         slot counter, contexts' command select, pop slots, read-slot
-                       arbiter (``vg_arb_rr``), splices of dropped frames, SRAM command
-                       register and the packet SRAM
+                       arbiter (``vg_arb_rr``), link read port select, splices of dropped
+                       frames, the open-frame removal event, the packet SRAM
 =====================  ================================================================
 
 SRAM schedule
@@ -93,17 +95,19 @@ Link-table read port: the table has one read multiplexer, time-shared by phase.
   and moves it to the fetched second cell; in the same cycle the port reads the link of
   that cell, the new second cell. Without an allocation it refreshes ``link[head]``, or
   reads the second cell of a chain spliced onto an empty list.
-* Even cycles: the queue control in a pop cycle (``link[last cell]`` of the popped frame,
-  the next head); otherwise the lowest-numbered read engine that asks for the link of its
-  current cell.
+* Even cycles: the lowest-numbered busy read engine that wants the link of its current
+  cell; else the queue control in a pop cycle (``link[last cell]`` of the popped frame,
+  the next head). No pop is accepted in an even cycle in which a busy engine wants a link
+  (``rd_req_ready_o`` is low then; ``lnk_want_o`` of ``vg_buf_rd`` is from registers), so
+  the pop never meets an engine's fetch and a reading engine never waits for a pop.
 
 Every cell holds at least two words, so an engine fetches its current cell's link while it
 reads the cell and requests the cell's last word only once the link is there; it asks once
-per cell. An engine alone reads one word per even cycle: it starts a cell in even cycle
-``t`` and needs the link for ``t+2``, so the fetch has the even cycle ``t`` (if no pop) or
-the cell's later even cycles; at a frame start the pop has the port, and a frame of more
-than one cell can lose one read slot there. No read waits for the free list: allocations
-are in odd cycles only.
+per cell, after it has entered the cell. The first cell's link of a frame popped closed
+comes with the pop instead (the second cell, kept with the descriptor, see "Queues and
+descriptors"), so a stored frame's reads never wait at its start. "No wait inside a stored
+frame" below gives the bound. No read waits for the free list: allocations are in odd
+cycles only.
 
 Port contract of ``vg_buf_link #(NCELLS, CW)`` (``NCELLS`` a power of two in 16..1024,
 ``CW`` = clog2(``NCELLS``), ``NCELLS * CW`` at most 4,096), every input sampled at the rising
@@ -224,12 +228,16 @@ The frames of a queue are chained through the link table too: at an append, port
 ``link[last cell of the tail frame] = first cell of the new frame``, so popping a frame
 finds the next frame's first cell at ``link[last cell]`` without walking.
 
-Each append writes ``{open, descriptor, last word index, last cell}`` (``DESC_W + AW + CW
-+ 1`` bits: 46 for 64 KB TX, 40 for 4 KB TX) into the descriptor RAM (one entry per cell,
-``vg_ram_2c`` on one clock: on ASAP7 one ``fakeregfile_64x64`` for 64 cells, two
-``fakeregfile_128x64`` for 256) at the frame's first cell; the RAM writes in the even cycle
-after. An append to an empty queue also loads
-the queue's head cache (descriptor, last word index, last cell) directly, so
+Each append writes ``{open, descriptor, last word index, second cell, last cell}``
+(``DESC_W + AW + 2 CW + 1`` bits: 55 for 64 KB TX, 47 for 4 KB TX) into the descriptor RAM
+(one entry per cell, ``vg_ram_2c`` on one clock: on ASAP7 one ``fakeregfile_64x64`` for 64
+cells, two ``fakeregfile_128x64`` for 256) at the frame's first cell; the RAM writes in the
+even cycle after. The second cell is the first cell's link: the context keeps the cell it
+allocates for the frame's first word of its second cell and hands it with the commit or
+the close; it means something for a closed frame of two or more cells (an open frame's
+entry may be written before that cell exists; a frame popped open fetches its links as it
+is read). An append to an empty queue also loads the queue's head cache (descriptor, last
+word index, second cell, last cell) directly, so
 ``q_nonempty_o`` rises in the next cycle. A pop (even cycle) hands the head cache to the
 requesting engine and clears the cache; if frames remain, the head moves to ``link[last
 cell]`` and the descriptor RAM reads that cell's entry (odd cycle); the cache is valid
@@ -243,13 +251,14 @@ Read engines and pops (``vg_buf_rd``)
 =====================================
 
 ``rd_req_ready_o[r]`` is high in even cycles while engine ``r`` has requested every word
-of its previous frame; when both engines are idle, ``cyc_q[1]`` lets only one of them pop
-in a given even cycle, so two pops never meet (the queue control has one pop port) and no
-ready depends on a valid. An engine is idle as soon as its last read is granted, so the
-next frame is popped while the previous one still drains from the prefetch buffer: frames
-stream back to back. The engine requests a read only while fewer than 8 words are granted
-and not yet taken from its prefetch buffer (credit counter), so the buffer never
-overflows. The prefetch buffer's storage is a ``vg_ram_2c`` of 8 words (on ASAP7 the
+of its previous frame and no busy engine wants its cell's link in that cycle (the link
+read port's even cycle then belongs to that engine); when both engines are idle,
+``cyc_q[1]`` lets only one of them pop in a given even cycle, so two pops never meet (the
+queue control has one pop port) and no ready depends on a valid. An engine is idle as
+soon as its last read is granted, so the next frame is popped while the previous one
+still drains from the prefetch buffer: frames stream back to back. The engine requests a
+read only while fewer than 8 words are granted and not yet taken from its prefetch buffer
+(credit counter), so the buffer never overflows. The prefetch buffer's storage is a ``vg_ram_2c`` of 8 words (on ASAP7 the
 platform's register files, 7 ``fakeregfile_32x46`` per engine for the 286-bit TX word)
 whose read register is the output stage: a word granted in even cycle ``t`` is read by the
 SRAM at the end of ``t``, written into the prefetch buffer in ``t+1`` and on ``rd_data_o``
@@ -260,7 +269,62 @@ with 2 flop entries two busy TX engines sharing the read slot ran dry inside fra
 
 The engine tracks the index of its next word; a stored frame ends at its last word index,
 the cell moves to ``link[cell]`` after a cell's last word, and each cell is pushed to the
-free list as its last word is granted (with the frame's queue, for the cell counts).
+free list as its last word is granted (with the frame's queue, for the cell counts). A
+frame popped closed with more than one cell loads its second cell as the fetched link of
+its first cell in the pop cycle; from its second cell on the engine fetches each cell's
+link once it has entered the cell.
+
+No wait inside a stored frame
+=============================
+
+Contract (``a_rd_no_wait`` of ``vg_buf_top_chk``): for a frame popped closed and a consumer
+that takes each of its words 4 or more cycles after the one before (the TX engine takes a
+word with its fourth 64-bit beat), word ``n`` is on ``rd_data_o`` from ``4n`` cycles after
+word 0 first was, while the consumer has taken words 0 to ``n-1``, whatever the other
+engine and the pops do. The TX engine needs word ``n`` exactly then at the earliest, so
+its output never lacks a beat inside a stored frame.
+
+Why, with ``g_i`` the even cycle in which word ``i`` of the frame is granted (word ``i`` is
+on the output 3 cycles later, behind the words before it): it suffices that
+``g_i <= g_0 + 4i``. Word 0 is on the output in ``g_0 + 3`` at the earliest, and a word
+granted by ``g_0 + 4i`` is there by ``g_0 + 3 + 4i``.
+
+* Read slot: the even cycles go round robin to the engines that request, so an engine
+  whose request is up in the even cycle after its last grant is granted within 4 cycles,
+  and one whose request is up only from the second even cycle after it within 6. The
+  credit counter holds a request back only while 8 words are granted and not taken, that
+  is while the consumer is 8 words behind, far inside the bound. The even cycle of a
+  dropped stored frame's splice grants no read; the TX queue manager drops only open
+  frames, so its engines never meet one.
+* Link port: an engine wants its current cell's link from the cycle after it enters the
+  cell (the grant of the previous cell's last word) until it is granted. Pops wait for it.
+  The only other user is the other engine, lower-numbered first; served in even cycle
+  ``e``, that engine wants a link again only after it has been granted its cell's last
+  word (requested in ``e+2`` at the earliest) and entered its next cell, so from ``e+3``.
+  An engine's link therefore waits at most one even cycle: entering a cell at grant ``G``,
+  it has the link by ``G+4``, the fetched link in ``G+5`` and the cell's last word
+  requested from ``G+6`` (``a_lnk_wait`` of ``vg_buf_rd_chk``: wanted at most 3 cycles
+  without a grant).
+* Cell start (every cell holds at least two words): a cell's first word needs no link; it
+  is requested from ``g_{i-1} + 2``, so ``g_i <= g_{i-1} + 4``.
+* First cell's last word: the link came with the pop, so ``g_1 <= g_0 + 4``.
+* A later cell's last word ``i`` (64-byte cells: word ``2k+1`` of cell ``k``, entered at
+  ``g_{2k-1}``): requested from ``max(g_{2k} + 2, g_{2k-1} + 6)``. If ``g_{2k} >=
+  g_{2k-1} + 4``, that is ``g_{2k} + 2`` and ``g_{2k+1} <= g_{2k} + 4``. Else ``g_{2k} =
+  g_{2k-1} + 2`` (the engine had consecutive slots, two cycles ahead of ``g_0 + 4i``) and
+  ``g_{2k+1} <= g_{2k} + 6 = g_{2k-1} + 8 <= g_0 + 4(2k+1)``. With 256-byte cells the last
+  word of a cell is 7 grants after its entry, far behind the link.
+
+By induction ``g_i <= g_0 + 4i`` for every word of the frame, in both configurations,
+with the other engine streaming at the same time and pops in any even cycle. Both parts
+are needed: a fetch of the first cell's link after the pop can be granted only in
+``g_0 + 4`` (the other engine may take ``g_0 + 2``), which puts word 1, the first cell's
+last word with 64-byte cells, at ``g_0 + 6``; and a pop ahead of the engines on the port
+could hold a link back for as many even cycles as pops follow each other.
+
+The cost: a pop waits while a busy engine wants a link, at most one even cycle at a time
+(only one engine is busy while the other pops, and it wants a link at most every second
+even cycle), so an idle engine's pop can wait up to 2 cycles for it.
 
 Cut-through (``CT_EN``)
 =======================
@@ -292,7 +356,11 @@ cut-through tests (see Verification).
   cell count; its words before the last keep the provisional descriptor on ``rd_desc_o``
   (the engine holds both) and its last word carries the final one.
 * Abort of an open frame: if still queued, it is taken off its queue (the tail before it
-  is restored; a refill reading it is cancelled) and its cells are spliced back; if popped,
+  is restored; a refill reading it is cancelled), its cells are spliced back and
+  ``evt_q_abort_o`` pulses in the next cycle (registered; the TX queue manager turns it
+  into the frame's error completion). The abort word is taken in an odd cycle and an
+  engine holds a frame it popped from the cycle after the pop (an even cycle), so whether
+  the frame is still queued is decided without a race. If popped,
   the engine stops reading, its next word into the prefetch buffer is one word with
   ``rd_eof_o`` and ``rd_err_o`` (data not valid; with ``rd_sof_o`` if no word had been
   read), and the writer splices the cells from the engine's current cell to its last cell
@@ -326,6 +394,11 @@ pop (even cycle t) -> first read granted       t, in the pop cycle itself, when 
 -> SRAM read, data, prefetch buffer output     ``rd_valid_o`` in t+3 (else t+5)
 ``wr_open_i`` taken (odd t), popped at t+1     first ``rd_valid_o`` in t+4
 pop -> head cache of the next frame valid      3
+pop request of an idle engine -> accepted      the next even cycle in which no busy
+                                               engine wants a link (a wait of at most
+                                               2 cycles for that rule)
+abort word of an unpopped open frame taken     ``evt_q_abort_o`` in t+1
+(odd t)
 =============================================  =========================================
 
 In the pop cycle the engine requests the frame's first word with the address taken from
@@ -385,13 +458,18 @@ Error handling
   ``wr_ready_o`` of that context stays low (the TX queue manager back-pressures the host;
   the RX writer aborts).
 * A pop of an empty queue changes nothing and pulses ``evt_underflow_o``.
+* An open frame aborted while still queued: ``evt_q_abort_o`` (see Cut-through).
 
 Checkers
 ========
 
 ``dv/assert/buf``, bound by ``dv/assert/buf/buf_bind.sv``:
 
-* ``vg_buf_top_chk``: hold rules on the write port, pop requests and word streams; ready
+* ``vg_buf_top_chk``: no wait inside a frame popped closed (``a_rd_no_wait``, the
+  contract of "No wait inside a stored frame": for a consumer taking each word 4 or more
+  cycles after the one before, word ``n`` is at the output from ``4n`` cycles after word
+  0 was); ``evt_q_abort_o`` exactly the cycle after an abort of an open frame that no
+  engine holds; hold rules on the write port, pop requests and word streams; ready
   only in odd cycles, per context, and always for an abort word; a frame's queue constant;
   sof only at a frame start; open frames only with ``CT_EN``, in a frame, one engine at
   most holding one; pops only in even cycles, one per cycle, of non-empty queues; SRAM
@@ -417,7 +495,8 @@ Checkers
 * ``vg_buf_rd_chk``: load only when idle, grant only when requested, credit bound,
   prefetch room, an open frame never read past its writer, no request while waiting for
   the writer's next cell and the move to the cell the writer allocates, close and abort
-  only to the engine holding the open frame.
+  only to the engine holding the open frame; the current cell's link granted only when
+  wanted and wanted at most 3 cycles without a grant (``a_lnk_wait``).
 
 Verification
 ============
@@ -453,6 +532,13 @@ within 5 cycles of its write; both pass, worst 4 cycles. On the engine that wait
 next cell's first word before reading a cell's last word, ``buf_sp_tx_pace`` fails (worst
 10 cycles): that wait made ``top_sp10_ct_latency`` and ``top_sp10_admit`` end frames at 56
 octets with an underrun.
+
+Stored frames at the line pace: ``buf_gw_tx_stream`` and ``buf_sp_tx_stream`` pop stored
+frames of 1 word to 24 cells on both engines as soon as they are ready and read both
+engines as the TX engine does (a word per 4 cycles each, the two streams at the line rate
+at once), with ``a_rd_no_wait`` and ``a_lnk_wait`` bound; both pass with no cycle inside
+a stored frame without its next word (9,655 words paced on the sensor-port shape). Every
+other buffer unit test (``buf.mk``, 23 in all with ``buf_link_prf``) passes on this RTL.
 
 Abort words: ``buf_gw_rx_abort`` and ``buf_sp_rx_abort`` check that an abort word is taken
 in the first write slot after it is on the port (two cycles on the port without ready

@@ -139,13 +139,28 @@ also recorded as a cut-through error (see below). Other frames are not touched: 
 owns its cells until commit or abort. The limits are registered (one cycle) and
 quasi-static.
 
-A discarded frame that requested a timestamp (TUSER[0]) and never opened also raises
-``evt_ts_disc_o`` with its ID (TUSER[8:1]) and TDEST on ``ts_disc_tsid_o`` and
-``ts_disc_cls_o``, in the cycle of its ``evt_drop_o``: the time-stamp unit's error
-completion with code 1 (``VG_TS_ERR_DISCARD``). A frame that had opened gives none here:
-its SFD reaches the framer, whose start-of-frame event gives its completion. The writer
-takes a frame's first beat only while ``ts_disc_ready_i`` (the error-completion queue is
-empty) is high; later beats never wait for it, so an open cut-through frame is not
+A discarded frame that requested a timestamp (TUSER[0]) raises ``evt_ts_disc_o`` with its
+ID (TUSER[8:1]) and TDEST on ``ts_disc_tsid_o`` and ``ts_disc_cls_o``: the time-stamp
+unit's error completion with code 1 (``VG_TS_ERR_DISCARD``), exactly once per frame:
+
+* a frame that never opened: in the cycle of its ``evt_drop_o``;
+* a frame that opened and that no engine had popped when the buffer took its abort word:
+  the buffer takes it off its queue and pulses ``evt_q_abort_o`` in the next cycle (into
+  the writer's ``evt_q_abort_i``), and ``evt_ts_disc_o`` follows one cycle later, with
+  the ID and class the writer kept when it issued the abort word;
+* a frame that an engine had popped gives none here: it ends on the line in error (an
+  ``eof`` beat with ``err``) and completes at the framer with code 2.
+
+Pops are accepted in even cycles and abort words are taken in odd ones, and the engine
+that popped the frame holds it from the cycle after the pop, so the buffer's choice
+between the two (``q_abort = wabort & ~ct_popped`` in ``vg_buf_top``) is never ambiguous:
+a pop in the even cycle before the abort word has the frame, a later pop finds the queue
+without it. The writer takes a frame's first beat only while ``ts_disc_ready_i`` (the
+error-completion queue is empty) is high, and not while the abort word of an open frame
+waits in its output register or in the cycle after the buffer took it (the buffer's
+answer); so each frame's event comes before the next frame can start, no two events meet
+in one cycle, and the error-completion queue still sees at most two events before its
+empty flag falls. Later beats never wait for it, so an open cut-through frame is not
 stalled by it.
 
 Read side
@@ -153,8 +168,10 @@ Read side
 
 ``deq_e_*`` and ``deq_p_*`` are the pop request ports of buffer engines 0 and 1. A request
 is accepted in an even cycle while the buffer engine has requested every word of its
-previous frame (both idle: alternate even cycles), and while the output engine's pop
-block is low. ``vg_txq_eng`` splits each word into four 64-bit beats, lane 0 first; in
+previous frame (both idle: alternate even cycles), no busy buffer engine fetches its
+cell's link in that cycle (the pop waits for it, at most one even cycle: shared packet
+buffer page, "No wait inside a stored frame"), and while the output engine's pop block is
+low. ``vg_txq_eng`` splits each word into four 64-bit beats, lane 0 first; in
 the frame's last word the last beat is slot ``(len-1)[4:3]`` with ``bytes = (len-1)[2:0] +
 1``, ``len`` from the descriptor of that word (the final one). Class, timestamp request
 and ID and length come from the frame's first word and are held for the frame, so a
@@ -179,6 +196,12 @@ each gives one discard record of reason 4, both engines' (a class can move to th
 preemptable engine while one of its frames is open; an error that meets a writer discard
 waits in a pending bit), and ``evt_ct_err_o`` pulses for one cycle.
 
+A frame popped closed (stored, or a cut-through frame closed before its pop) never runs
+dry: the buffer delivers each of its words by the time the engine has sent the four beats
+of the word before, in both configurations and whatever the other engine and the pops do
+(shared packet buffer page, "No wait inside a stored frame"), so it leaves whole and the
+underrun rule never meets it.
+
 Pop block: each engine holds its pop request low (``deq_*_ready_o``, from registers) from
 a pop until the popped frame's first word has arrived, and while an open cut-through
 frame's last word has not arrived and its writer has not closed it. So a drop always
@@ -191,8 +214,8 @@ their words when the first one arrives); after a one-word frame the next pop wai
 
 A dequeue request for a class whose queue is empty in that cycle is taken and pops
 nothing. It happens only with cut-through: the buffer takes an open frame that the writer
-aborts off its queue if no engine has popped it yet, and the selector decides on queue
-status three cycles old.
+aborts off its queue if no engine has popped it yet (and reports it, see "Bad host
+input"), and the selector decides on queue status three cycles old.
 
 The host must keep a cut-through frame's beats coming at least at the line rate once the
 frame has opened: at 25G the host bus carries 4 bytes per ns against the line's 3.125, so
@@ -228,6 +251,7 @@ accepted dequeue -> first word from the buffer  3 (5 when the other engine is re
                                                 and holds the read turn)
 buffer word -> first ``tx_*_valid_o``            1 (output register)
 waiting for the pop slot                        0..1 while the other engine is busy,
+                                                2 more while it fetches a cell's link,
                                                 up to 3 when both are idle
 ==============================================  ======================================
 
@@ -250,11 +274,17 @@ Checkers
   matches the opening; legal commits (class, 1 byte to the class limit); admission (a
   cut-through first beat without room is taken only by a discarding class; no first beat
   is held otherwise while the output register has space and ``ts_disc_ready_i`` is
-  high); one discard record with every ``evt_drop_o``, of reason 0..3; no first beat
-  taken without ``ts_disc_ready_i``; ``evt_ts_disc_o`` only with ``evt_drop_o``, for a
-  frame that requested a timestamp, with its ID and TDEST.
+  high and no open frame's abort word is being answered); one discard record with every
+  ``evt_drop_o``, of reason 0..3; no first beat taken without ``ts_disc_ready_i``, nor in
+  the cycle an open frame's abort word is taken or the next; ``evt_ts_disc_o`` only for a
+  frame that requested a timestamp, with its ID and TDEST, either with ``evt_drop_o`` of
+  a frame that never opened or in the cycle after the buffer's ``evt_q_abort_i`` for the
+  open frame whose abort word it took, and every such report of a requesting frame gives
+  it.
 * ``vg_txq_eng_chk``: hold rule on both sides; byte counts; whole frames with constant
-  sideband; a beat in every cycle inside a frame; ``err`` only on ``eof`` and only on a
+  sideband; a beat in every cycle inside a frame (``a_no_gap_stored`` for a stored frame,
+  whose words must come in time; ``a_no_gap`` for a cut-through one, which may end with
+  an error beat instead); ``err`` only on ``eof`` and only on a
   cut-through frame; a good frame's byte count equals its length field (at most the
   provisional length for a cut-through frame); one ``eof`` beat per pop; no pop while
   blocked; a drop is followed by the error beat, and no buffer word comes between a drop
@@ -280,6 +310,19 @@ units. Its worst core-clock path (562 ps of slack at 2560 ps, 39 logic levels; 8
 per-queue cell counts through its room test (``q_room``) into the writer's first-beat
 admission and the increment of its room-discard counter. Registering the discard event
 before the counters would take the adder off that path; it meets the clock as it is.
+That table was measured before the buffer kept each frame's second cell and gave the
+engines' link fetches the link port ahead of the pops.
+
+``make synth-unit-txq`` (the queue manager alone with its buffer, ``syn/units/txq.sdc``)
+on this RTL: sensor-port 11,680 cells, 2,266 flip-flops, 109 clock gates, worst core-clock
+register-to-register setup slack 1,340 ps (26 levels, from a read engine's word index into
+the link table); gateway 32,285 cells, 5,094 flip-flops, 331 clock gates, 876 ps (31
+levels, from a read engine's word index through the read grant and the cell release into
+a queue's cell count). The same runs on the RTL before those two changes and the open-frame
+discard event gave 11,392 cells, 2,218 flip-flops, 1,355 ps and 32,716 cells, 4,988
+flip-flops, 986 ps. Both runs report the same port failures (ports of the unit without
+delays in its SDC, and the unbounded ``sts_host_busy_o`` crossing), none on a register
+path.
 
 Verification status and known weaknesses
 ========================================
@@ -296,6 +339,21 @@ without waiting for the next cell's first word). The
 register tests ``top_gw10_regs`` and ``top_sp10_regs`` write ``TXQ_RESERVE`` with the
 buffer's admission checkers bound.
 
+* Stored frames without a wait and the open-frame discard event: with
+  ``a_no_gap_stored``, ``vg_txq_wr_chk`` (``a_ts_disc``, ``a_ts_abort``) and the buffer's
+  ``a_rd_no_wait`` and ``a_q_abort`` bound, ``top_sp10_mm_loopback``,
+  ``top_sp10_ct_latency``, ``top_sp10_ct_throughput``, ``top_sp10_ct_underrun``, ``top_sp10_admit``,
+  ``top_sp10_ptp_errcpl_q``, ``top_sp10_ptp_errcpl_ct``, ``top_sp10_random``,
+  ``top_sp10_reserve``, ``top_sp10_throughput``, ``top_gw25_ct_throughput``,
+  ``top_gw25_mixed_throughput``, ``top_gw25_throughput``, ``top_gw25_express_start``,
+  ``top_gw10_ct_latency``, ``top_gw10_ct_underrun``, ``top_gw10_pmap``,
+  ``top_gw10_ptp_errcpl_q``, ``top_gw10_ptp_errcpl_ct``, ``top_sp10_loopback``,
+  ``top_sp10_ct_close``, ``top_sp10_regs``, ``top_sp10_ptp_txts``, ``top_gw10_random``,
+  ``top_gw25_ct_latency``, ``top_gw10_admit`` and ``top_gw10_ct_close`` pass, and the
+  buffer's unit tests ``buf_gw_tx_stream`` and ``buf_sp_tx_stream`` read both engines at
+  this engine's pace with stored frames without a missing word. None of these tests aborts an open
+  frame before its pop while it requests a timestamp, the one path of ``evt_q_abort_o``;
+  only the checkers cover it there.
 * Back-to-back cut-through frames: ``make test-top_gw25_ct_throughput`` runs the
   throughput test with every class cut-through (``TXQ_CT_EN`` all ones, start word 2)
   from a host at full rate: 64 to 9216 octets all at 99.98 % to 100.06 % line
