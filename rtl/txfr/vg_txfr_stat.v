@@ -122,7 +122,8 @@ module vg_txfr_stat (
         beat1_q[m_sof] <= 1'b1;
       end else if (beat && !mac_sof_i && cur_vld_q && beat1_q[cur_q]) begin
         ctrl_q[cur_q] <= (ltype == VG_ETYPE_MACCTL);
-        pause_q[cur_q] <= (ltype == VG_ETYPE_MACCTL) & ((opcode == VG_MACCTL_PAUSE) | (opcode == VG_MACCTL_PFC));
+        pause_q[cur_q] <= (ltype == VG_ETYPE_MACCTL) &
+            ((opcode == VG_MACCTL_PAUSE) | (opcode == VG_MACCTL_PFC));
         beat1_q[cur_q] <= 1'b0;
       end
       // fragments before the last add their octets less the mCRC

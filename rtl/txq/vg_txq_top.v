@@ -626,8 +626,8 @@ module vg_txq_top #(
   // it. Idle: no host word at the FIFO output, the writer at a frame boundary, both
   // engines empty (or holding a popped frame), no event pending, and no frame in the buffer
   // (or the hold settled: no pop for HOLD_SETTLE cycles, longer than the selector's
-  // pipeline from q_nonempty_o to a request). Stopped: the host port closed with its FIFO drained, the same core
-  // conditions; stored frames stay only under the hold.
+  // pipeline from q_nonempty_o to a request). Stopped: the host port closed with its FIFO
+  // drained, the same core conditions; stored frames stay only under the hold.
   // ---------------------------------------------------------------------------------------
   reg [2:0] hold_cnt_q;
   reg idle_q;
