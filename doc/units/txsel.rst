@@ -393,9 +393,11 @@ Pipeline of the pick
 * S1 registers the queue status, pause and the configuration; the gate states, fit and
   credit come registered from their modules.
 * S2 registers the eligibility per class, split by ``cfg_preempt_map_i`` (1 = preemptable).
-* S3: each engine's pick register is reloaded in every cycle with the highest eligible class
-  of its set (``vg_prio_enc``: class 7 is the highest) that is not busy, and is cleared while
-  ``cfg_tx_en_i`` (as seen by S2) is low.
+* S3: each engine's pick register is reloaded in every cycle with the highest candidate
+  class of its set (``vg_prio_enc``: class 7 is the highest): the eligible classes and the
+  placeholders (below). The pick is valid only when that class is eligible and not busy; a
+  placeholder or a busy class on top loads no pick, so no class below it is requested. The
+  pick is cleared while ``cfg_tx_en_i`` (as seen by S2) is low.
 * Request: ``deq_*_valid_o`` is the pick qualified by the engine's ready and the picked
   class's gate (checked once more from the schedule's register, so no class is requested in
   the cycles between its gate closing and the eligibility showing it), and is taken in its
@@ -405,15 +407,22 @@ Pipeline of the pick
   every request consistent with that cycle's queue status, gate and strict priority, as
   the queue manager's contract asks (a request only for a non-empty class whose head is the
   frame the guard band charges, the highest candidate at every request). A request register
-  held until taken (the previous attempt) broke it: a held request outlived its class's
-  queue state (a quiesce hold shows every queue empty) and kept the selector busy, and a
-  class masked while its own pop settled let a lower class be loaded first (strict priority
-  lost on back-to-back frames). Known timing path: ``deq_*_ready_i`` through the request to
-  the queue manager's pop and the guard band (see "Synthesis").
+  held until taken would break it: a held request outlives its class's queue state (a
+  quiesce hold shows every queue empty). Known timing path: ``deq_*_ready_i`` through the
+  request to the queue manager's pop and the guard band (see "Synthesis").
 
-A class is *busy* (masked in S3) in the cycle it is popped
-and the 2 cycles after, until ``q_nonempty_i`` shows the pop (the queue manager lowers it the cycle after a pop and, with
-more frames, raises it 3 cycles after the pop).
+Strict priority across a pop. A class is *busy* in the cycle it is popped and the 2 cycles
+after: its eligibility still shows the popped frame. Then ``q_nonempty_i`` of the class
+reads empty for up to 3 cycles while the queue manager refills its head (its contract),
+and its eligibility reads false for that time, one cycle more with the guard band on (a
+new head is eligible from its second sample). For all these cycles (the pop cycle and 5
+after it, 6 with the guard band on) the class is a *placeholder* candidate while the
+conditions that do not depend on its head hold (gate open, credit, not paused, not held):
+it stays on top of the priority encoder, so a short frame that lets the engine take its
+next request early cannot let a lower class between two frames of a higher one. A refilled
+head is eligible again and is picked at once: back-to-back frames of one class are
+requested 6 cycles apart (7 with the guard band on), as before, and a class below waits
+for the placeholder only after the higher class's last frame.
 
 Latency (core cycles)
 =====================
@@ -425,6 +434,8 @@ path                                             cycles
 status sample -> pop (decision age at the pop)   3
 accepted pop -> next request of the same class   6 (7 with the guard band on), or
                                                  the engine's next ready cycle
+last pop -> next request of a lower class        7 (8 with the guard band on), or the
+                                                 engine's next ready cycle (same engine)
 PTP time reaches an entry start -> gates         3 (the same with gating on)
 schedule action -> ``sts_sched_idle_o`` low      1
 schedule settled -> ``sts_sched_idle_o`` high    6 (wake time valid after 3)
@@ -481,9 +492,10 @@ Checkers
 a request is raised only in a cycle in which the engine is ready (and so taken); classes
 below ``NUM_CLASSES``; one-hot picks, never one class on both engines; no re-pop before
 the status shows a pop; a request needs ``cfg_tx_en_i`` and ``q_nonempty_i`` three cycles
-earlier; strict priority at every request (the highest candidate of the cycle before); no
-missed opportunity while a candidate with an open gate is there; no pop of a class whose
-gate is closed; no pop of a class paused, or of a preemptable class while
+earlier; strict priority at every request (the highest candidate of the cycle before, a
+class whose head is being refilled counting as one) and no request for such a placeholder;
+no missed opportunity while the highest candidate is eligible with an open gate; no pop
+of a class whose gate is closed; no pop of a class paused, or of a preemptable class while
 Set-And-Hold-MAC was in force with preemption active, 3 cycles earlier; the hold request
 changes only when an entry starts or its advance before it; with the guard band on, one
 pop per cycle and none within 2 cycles of another. That every popped
@@ -544,6 +556,12 @@ txsel_sp_gates    txsel_gates in the sensor-port parameters (2 classes, 8 entrie
 txsel_sp_cbs      one shaper on class 1 at 25 % of 10G, class 0 unshaped, sensor-port
 txsel_guard_span_10g, txsel_cbs_gate_10g, txsel_sp_cbs_gate
                   the same at 10G, and txsel_cbs_gate in the sensor-port parameters
+txsel_prio        strict priority across pops: frames of a higher and a lower class of one
+                  engine queued with ``cfg_tx_en_i`` low (three 60-octet frames over one,
+                  and 20 frames of 1 to 64 octets on each of two random classes), then
+                  released onto an idle line: every frame of the higher class is popped
+                  first; both engines, without a schedule and with an all-open one
+                  (``_10g``, ``txsel_sp_prio``: at 10G and in the sensor-port parameters)
 ================  ==========================================================================
 
 Measured (``make test-txsel_cbs``), with the credit falling at sendSlope on the line:

@@ -396,22 +396,32 @@ module vg_txsel_top #(
   // Preemptable classes wait while Set-And-Hold-MAC is requested and preemption is active
   // (while it is not, the merge sends them as express frames and ignores the hold).
   // ---------------------------------------------------------------------------------------
+  // ok_s1: the conditions of a class that do not depend on its head frame (gate, credit,
+  // pause, hold); they decide whether a class whose head is being refilled blocks the
+  // classes below it (S3).
   wire [NC-1:0] ne_ok = ne_s1_q & (ne_s2_q | {NC{~guard_on}});
   wire [NC-1:0] held = map_s1_q & {NC{hold & mm_active_s1_q}};
-  wire [NC-1:0] elig_s1 = ne_ok & gates & fit & credit_ok & ~pause_s1_q & ~held;
+  wire [NC-1:0] ok_s1 = gates & credit_ok & ~pause_s1_q & ~held;
+  wire [NC-1:0] elig_s1 = ne_ok & fit & ok_s1;
 
   reg  [NC-1:0] elig_e_s2_q;
   reg  [NC-1:0] elig_p_s2_q;
+  reg  [NC-1:0] ok_e_s2_q;
+  reg  [NC-1:0] ok_p_s2_q;
   reg           tx_en_s2_q;
 
   always @(posedge clk_core_i or negedge rst_core_ni) begin
     if (!rst_core_ni) begin
       elig_e_s2_q <= {NC{1'b0}};
       elig_p_s2_q <= {NC{1'b0}};
+      ok_e_s2_q   <= {NC{1'b0}};
+      ok_p_s2_q   <= {NC{1'b0}};
       tx_en_s2_q  <= 1'b0;
     end else begin
       elig_e_s2_q <= elig_s1 & ~map_s1_q;
       elig_p_s2_q <= elig_s1 & map_s1_q;
+      ok_e_s2_q   <= ok_s1 & ~map_s1_q;
+      ok_p_s2_q   <= ok_s1 & map_s1_q;
       tx_en_s2_q  <= tx_en_s1_q;
     end
   end
@@ -422,27 +432,40 @@ module vg_txsel_top #(
   // takes it (deq_*_ready_i: engine idle and its pop slot), so the class is chosen at most
   // one cycle before the transmission opportunity, never while the engine still reads the
   // previous frame. elig_*_s2_q in cycle t comes from q_nonempty_i of cycle t-2, which
-  // shows the pops up to cycle t-3. Masked: the classes popped in cycles t-2 and t-1
-  // (pop_s2_q, pop_s1_q) and in cycle t (pop_now): the pick loaded in t is used in t+1.
+  // shows the pops up to cycle t-3.
+  // Strict priority across a pop: a popped class stays a candidate, and blocks every class
+  // below it, until its status shows whether it has another frame. In its pop cycle and
+  // the 2 after it (busy: pop_now, pop_s1_q, pop_s2_q) its eligibility still shows the
+  // popped frame; then q_nonempty_i reads empty for up to REFILL_CYC cycles of the head
+  // refill (the queue manager's contract), so its eligibility reads false for that time
+  // (one cycle more with the guard band on, whose eligibility needs two samples): refill.
+  // In both windows the class is a placeholder candidate while the conditions that do not
+  // depend on its head hold (ok_*_s2_q): the priority encoder sees it, and a pick of a
+  // placeholder loads no request. A refilled head is eligible again (elig_*_s2_q) and is
+  // picked at once. The pick loaded in cycle t is used in t+1.
   // ---------------------------------------------------------------------------------------
-  reg          e_pick_vld_q;
-  reg          e_pick_vld_d;
-  reg [IW-1:0] e_pick_cls_q;
-  reg [IW-1:0] e_pick_cls_d;
-  reg          p_pick_vld_q;
-  reg          p_pick_vld_d;
-  reg [IW-1:0] p_pick_cls_q;
-  reg [IW-1:0] p_pick_cls_d;
-  reg [NC-1:0] pop_s1_q;  // classes popped one cycle ago
-  reg [NC-1:0] pop_s2_q;  // classes popped two cycles ago
+  localparam integer REFILL_CYC = 3;  // q_nonempty_i of a popped class reads empty at most
+  localparam integer HIST = REFILL_CYC + 3;  // pop history: busy 2 cycles, refill, guard 1
+
+  reg                e_pick_vld_q;
+  reg                e_pick_vld_d;
+  reg  [     IW-1:0] e_pick_cls_q;
+  reg  [     IW-1:0] e_pick_cls_d;
+  reg                p_pick_vld_q;
+  reg                p_pick_vld_d;
+  reg  [     IW-1:0] p_pick_cls_q;
+  reg  [     IW-1:0] p_pick_cls_d;
+  // pop_hist_q[NC*k +: NC]: classes popped k + 1 cycles ago
+  reg  [NC*HIST-1:0] pop_hist_q;
+  wire [     NC-1:0] pop_s1_q = pop_hist_q[0+:NC];
+  wire [     NC-1:0] pop_s2_q = pop_hist_q[NC+:NC];
 
   // A request is the pick qualified by the engine's ready and the gate: one AND gate from
   // ready to valid, taken in its cycle. The queue manager's ready depends on its registers
   // only, never on valid, so there is no combinational loop. Deciding in the cycle of the
   // opportunity keeps every request consistent with the queue status, the gate and strict
   // priority of that cycle: a request held across cycles could outlive its class's
-  // eligibility (a quiesce hold empties every queue, a gate closes) and a class masked while
-  // its own pop settles would let a lower class through first.
+  // eligibility (a quiesce hold empties every queue, a gate closes).
   // The gate is checked once more at the request, from the schedule's register, so that no
   // class is popped in the cycles between its gate closing and the eligibility showing it.
   // Timing (known long path): deq_*_ready_i -> valid and class into the queue manager's pop.
@@ -455,31 +478,49 @@ module vg_txsel_top #(
   // dropped in a cycle in which the express engine pops; no loop: ready comes from registers)
   assign p_fire  = p_gate & deq_p_ready_i & ~(guard_on & e_fire);
   assign pop_now = (e_pick & {NC{e_fire}}) | (p_pick & {NC{p_fire}});
-  // Timing: deq_*_ready_i (registers of the queue manager) -> pop_now -> mask -> priority
-  // encoder over NC bits -> pick register: a few gates, well inside one cycle.
   wire [NC-1:0] busy = pop_now | pop_s1_q | pop_s2_q;
+  reg  [NC-1:0] refill;
+
+  always @* begin : p_refill
+    integer k;
+    refill = {NC{1'b0}};
+    for (k = 2; k < HIST - 1; k = k + 1) begin
+      refill = refill | pop_hist_q[NC*k+:NC];
+    end
+    refill = refill | (pop_hist_q[NC*(HIST-1)+:NC] & {NC{guard_on}});
+  end
+
   // Guard band on: the line model of a pop reaches the fit 3 cycles later, so no pick is
   // loaded in the pop's cycle or the 2 after it.
   wire          stale = guard_on & (busy != {NC{1'b0}});
-  // elig_e_s2_q and elig_p_s2_q are disjoint (one map register splits them), so the two
-  // picks never name the same class.
-  wire [NC-1:0] cand_e = elig_e_s2_q & ~busy & {NC{~stale}};
-  wire [NC-1:0] cand_p = elig_p_s2_q & ~busy & {NC{~stale}};
-  wire [NC-1:0] unused_grant_e;
-  wire [NC-1:0] unused_grant_p;
+  // Candidates: the eligible classes and the placeholders. elig_e_s2_q and elig_p_s2_q
+  // (and the ok masks) are disjoint (one map register splits them), so the two picks never
+  // name the same class.
+  wire [NC-1:0] place_e = (busy | refill) & ok_e_s2_q;
+  wire [NC-1:0] place_p = (busy | refill) & ok_p_s2_q;
+  wire [NC-1:0] cand_e = (elig_e_s2_q | place_e) & {NC{~stale}};
+  wire [NC-1:0] cand_p = (elig_p_s2_q | place_p) & {NC{~stale}};
+  // a candidate whose pick loads a request: eligible and its eligibility not stale
+  wire [NC-1:0] real_e = elig_e_s2_q & ~busy;
+  wire [NC-1:0] real_p = elig_p_s2_q & ~busy;
+  wire [NC-1:0] grant_e;
+  wire [NC-1:0] grant_p;
   wire [IW-1:0] pick_e;
   wire [IW-1:0] pick_p;
-  wire          any_e;
-  wire          any_p;
+  wire          unused_any_e;
+  wire          unused_any_p;
 
+  // Timing: deq_*_ready_i (registers of the queue manager) -> pop_now -> busy -> candidate
+  // mask -> priority encoder over NC bits -> AND with the real mask, OR over NC bits -> pick
+  // register: a few gates more than the encoder, well inside one cycle.
   vg_prio_enc #(
       .N (NC),
       .IW(IW)
   ) u_prio_e (
       .req_i      (cand_e),
-      .grant_o    (unused_grant_e),
+      .grant_o    (grant_e),
       .grant_idx_o(pick_e),
-      .any_o      (any_e)
+      .any_o      (unused_any_e)
   );
 
   vg_prio_enc #(
@@ -487,16 +528,17 @@ module vg_txsel_top #(
       .IW(IW)
   ) u_prio_p (
       .req_i      (cand_p),
-      .grant_o    (unused_grant_p),
+      .grant_o    (grant_p),
       .grant_idx_o(pick_p),
-      .any_o      (any_p)
+      .any_o      (unused_any_p)
   );
 
-  // The pick registers follow the candidates in every cycle; cfg_tx_en_i low clears them.
+  // The pick registers follow the candidates in every cycle: valid when the highest
+  // candidate is a real one; cfg_tx_en_i low clears them.
   always @* begin
-    e_pick_vld_d = tx_en_s2_q & any_e;
+    e_pick_vld_d = tx_en_s2_q & ((grant_e & real_e) != {NC{1'b0}});
     e_pick_cls_d = pick_e;
-    p_pick_vld_d = tx_en_s2_q & any_p;
+    p_pick_vld_d = tx_en_s2_q & ((grant_p & real_p) != {NC{1'b0}});
     p_pick_cls_d = pick_p;
   end
 
@@ -506,18 +548,15 @@ module vg_txsel_top #(
       e_pick_cls_q <= {IW{1'b0}};
       p_pick_vld_q <= 1'b0;
       p_pick_cls_q <= {IW{1'b0}};
-      pop_s1_q     <= {NC{1'b0}};
-      pop_s2_q     <= {NC{1'b0}};
+      pop_hist_q   <= {(NC * HIST) {1'b0}};
     end else begin
       e_pick_vld_q <= e_pick_vld_d;
       e_pick_cls_q <= e_pick_cls_d;
       p_pick_vld_q <= p_pick_vld_d;
       p_pick_cls_q <= p_pick_cls_d;
-      pop_s1_q     <= pop_now;
-      pop_s2_q     <= pop_s1_q;
+      pop_hist_q   <= {pop_hist_q[NC*(HIST-1)-1:0], pop_now};
     end
   end
-
   // Class indices widened to the 3-bit class field.
   reg [VG_CLS_W-1:0] e_cls;
   reg [VG_CLS_W-1:0] p_cls;

@@ -16,6 +16,8 @@ bind vg_txsel_top vg_txsel_top_chk #(
     .p_pick             (p_pick),
     .cand_e             (cand_e),
     .cand_p             (cand_p),
+    .real_e             (real_e),
+    .real_p             (real_p),
     .tx_en_s2_q         (tx_en_s2_q),
     .gates              (gates),
     .pause_i            (pause_i),

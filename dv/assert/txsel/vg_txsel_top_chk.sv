@@ -4,8 +4,10 @@
 // same class; a popped class is not popped again in the two cycles before q_nonempty_i can
 // show the pop; a request needs cfg_tx_en_i and q_nonempty_i of its class three cycles
 // earlier; a request takes the highest candidate class of the cycle before (strict
-// priority), and a ready engine is never left without a request while a candidate with an
-// open gate was there. Scheduled traffic: no pop of a class whose gate is closed; none of a
+// priority: the candidates include a class popped in the last cycles until its status has
+// shown whether it has another frame, so a class below it waits), and a ready engine is
+// never left without a request while the highest candidate was an eligible class with an
+// open gate. Scheduled traffic: no pop of a class whose gate is closed; none of a
 // class paused 3 cycles before; none of a preemptable class while Set-And-Hold-MAC was in
 // force (preemption active) 3 cycles before; the hold request changes only at a list entry
 // start or its advance (holdAdvance, releaseAdvance) before it; with the
@@ -29,6 +31,8 @@ module vg_txsel_top_chk #(
     input logic [NUM_CLASSES-1:0] p_pick,
     input logic [NUM_CLASSES-1:0] cand_e,
     input logic [NUM_CLASSES-1:0] cand_p,
+    input logic [NUM_CLASSES-1:0] real_e,
+    input logic [NUM_CLASSES-1:0] real_p,
     input logic                   tx_en_s2_q,
     // scheduled traffic
     input logic [NUM_CLASSES-1:0] gates,
@@ -217,16 +221,38 @@ module vg_txsel_top_chk #(
   ))
   else $error("vg_txsel_top_chk: preemptable request is not the highest candidate class");
 
-  // No missed opportunity: a ready engine gets a request when a candidate was there.
+  // No missed opportunity: a ready engine gets a request when the highest candidate was
+  // an eligible class (not one whose head is still being refilled) and its gate is open.
+  logic e_top_real;
+  logic p_top_real;
+  assign e_top_real = cand_e != '0 && real_e[top_class(cand_e)];
+  assign p_top_real = cand_p != '0 && real_p[top_class(cand_p)];
+
   a_e_no_miss :
   assert property (@(posedge clk_core_i) disable iff (!rst_core_ni)
-      tx_en_s2_q && cand_e != '0 ##1 deq_e_ready_i && (e_pick & gates) != '0 |-> deq_e_valid_o)
+      tx_en_s2_q && e_top_real ##1 deq_e_ready_i && gates[$past(
+      top_class(cand_e)
+  )] |-> deq_e_valid_o)
   else $error("vg_txsel_top_chk: express engine ready with a candidate but no request");
 
   a_p_no_miss :
   assert property (@(posedge clk_core_i) disable iff (!rst_core_ni)
-      tx_en_s2_q && cand_p != '0 ##1 deq_p_ready_i && (p_pick & gates) != '0 &&
-      !(guard_on && e_fire) |-> deq_p_valid_o)
+      tx_en_s2_q && p_top_real ##1 deq_p_ready_i && gates[$past(
+      top_class(cand_p)
+  )] && !(guard_on && e_fire) |-> deq_p_valid_o)
   else $error("vg_txsel_top_chk: preemptable engine ready with a candidate but no request");
+
+  // A placeholder (a class whose head is being refilled) loads no request.
+  a_e_no_placeholder :
+  assert property (@(posedge clk_core_i) disable iff (!rst_core_ni) deq_e_valid_o |-> $past(
+      e_top_real
+  ))
+  else $error("vg_txsel_top_chk: express request for a class not eligible");
+
+  a_p_no_placeholder :
+  assert property (@(posedge clk_core_i) disable iff (!rst_core_ni) deq_p_valid_o |-> $past(
+      p_top_real
+  ))
+  else $error("vg_txsel_top_chk: preemptable request for a class not eligible");
 
 endmodule

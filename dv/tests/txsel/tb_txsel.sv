@@ -221,6 +221,11 @@ module tb_txsel;
         t    = new(test_name, vif);
         test = t;
       end
+      "txsel_prio": begin
+        txsel_test_prio t;
+        t    = new(test_name, vif);
+        test = t;
+      end
       default: begin
         $display("FAIL %s: unknown test", test_name);
         $finish;

@@ -85,7 +85,8 @@ test-txsel_sp_cbs_gate: $(TXSEL_SP_BIN)
 
 # Shapers under the tc cbs formulas, the hiCredit/loCredit clamp, the guard band's close
 # arithmetic and its preemption charge, holdAdvance/releaseAdvance, the schedule across PTP
-# steps, change times on a multiple of the cycle time and per-class overrun events
+# steps, change times on a multiple of the cycle time, per-class overrun events and strict
+# priority across pops of short frames
 # (name | build gw or sp | seed | test | plusargs joined by ~). The credit curve of every
 # shaped frame comes from the shaper model dv/model/vg_cbs_model.sv.
 TXSEL_TSN := \
@@ -120,7 +121,10 @@ TXSEL_TSN := \
   txsel_chg_mult_10g:gw:348:txsel_chg_mult:+rate10g \
   txsel_sp_chg_mult:sp:349:txsel_chg_mult:+rate10g \
   txsel_ovr_stat:gw:350:txsel_ovr_stat: \
-  txsel_ovr_stat_10g:gw:351:txsel_ovr_stat:+rate10g
+  txsel_ovr_stat_10g:gw:351:txsel_ovr_stat:+rate10g \
+  txsel_prio:gw:352:txsel_prio: \
+  txsel_prio_10g:gw:353:txsel_prio:+rate10g \
+  txsel_sp_prio:sp:354:txsel_prio:+rate10g
 TXSEL_TSN_NAMES := $(foreach t,$(TXSEL_TSN),$(word 1,$(subst :, ,$(t))))
 TEST_NAMES += $(TXSEL_TSN_NAMES)
 txsel_f = $(word $(2),$(subst :, ,$(1)))

@@ -27,4 +27,5 @@ package txsel_pkg;
   `include "txsel_test_step_rand.svh"
   `include "txsel_test_chg_mult.svh"
   `include "txsel_test_ovr_stat.svh"
+  `include "txsel_test_prio.svh"
 endpackage
