@@ -273,6 +273,18 @@ The line is modelled in octets at 8 per core cycle, the line rate at both 10G an
   192 octets (24 cycles) from a pop to the line; it falls by 8 per cycle; the backlog after
   a pop is formed for each combination of the two engines' requests from registers, and
   the requests (late in the cycle) only select;
+* the line corrects the 24 octets of a preemptable frame (``line_*_i``, data frames only):
+  the end of a START or CONT mPacket is the frame's end when no frame is open at the merge
+  (``mm_pre_busy_i`` low; a cut frame stays open until its last beat has passed the merge,
+  after its continuation has started on the line), else it is decided by the next
+  preemptable mPacket (a CONT start: a cut; a START start: the frame's end) or by
+  ``mm_pre_busy_i`` falling; at the frame's end the 24 octets leave the backlog unless a
+  continuation used them, and every continuation after the first adds 24 (a further
+  fragment); a preemptable class sent whole as EXPRESS (preemption not active) gives them
+  back at its end. The correction, registered, enters the next cycle's backlog as a
+  constant (24 more or less to fall, the latency floor 24 higher or lower). So the model
+  runs ahead of the line by at most the allowances of the frames in flight, and a
+  continuous preemptable stream leaves no excess behind it;
 * fit = max(backlog, 192) + frame + 67 <= octets from now to the close, where 67 octets
   cover the age of the time sample at the pop (8 cycles) and the 3 octets the deficit idle
   count may add to a gap. Time to octets: x 3.125 at 25G (``2x + x + x/8``) or x 1.25 at
@@ -562,6 +574,14 @@ txsel_prio        strict priority across pops: frames of a higher and a lower cl
                   released onto an idle line: every frame of the higher class is popped
                   first; both engines, without a schedule and with an all-open one
                   (``_10g``, ``txsel_sp_prio``: at 10G and in the sensor-port parameters)
+txsel_guard_drift
+                  the guard band's line model under a preemptable stream, with the MAC
+                  merge line model cutting frames: after 24 cycles of back-to-back
+                  600-octet preemptable frames, the express window after the stream (line
+                  idle) still takes its 100-octet frame; with class 0 alone, the line is
+                  idle before each close of class 0 for at most one frame with its
+                  allowance, the 67 octets of age, two allowances and 64 octets (``_10g``,
+                  ``txsel_sp_guard_drift``)
 ================  ==========================================================================
 
 Measured (``make test-txsel_cbs``), with the credit falling at sendSlope on the line:

@@ -7,7 +7,9 @@
 // plus the next cycle's first close where it wraps; no later than a pending change (lim_*).
 // Line model in octets, 8 per core cycle: backlog = octets still to send of the frames
 // popped, at least LAT_OCT from a pop to the line; a frame counts max(len, 60) + 12 +
-// cfg_ipg_bytes_i octets, plus PRE_OCT for a preemptable class. Express classes behind a
+// cfg_ipg_bytes_i octets, plus PRE_OCT for a preemptable class (one more fragment), which
+// the line corrects: removed at the frame's end on the line unless it was cut, added again
+// for every cut beyond the first. Express classes behind a
 // preemptable frame on the line (pre_busy_i, preemption active) wait only pre_yield_i
 // octets; a preemptable frame whose window closes at the current entry's end, with
 // Set-And-Hold-MAC next, need only start holdAdvance before the close. fit = start + frame
@@ -46,11 +48,13 @@ module vg_txsel_guard #(
     input  wire [   NUM_CLASSES-1:0] pick_p_i,
     input  wire                      fire_e_i,
     input  wire                      fire_p_i,
-    // line: beats the framer takes (valid and ready), with their frame boundaries and class
+    // line: beats of data frames the framer takes (valid and ready), with their mPacket
+    // boundaries, class and kind (EXPRESS, START or CONT)
     input  wire                      line_beat_i,
     input  wire                      line_sof_i,
     input  wire                      line_eof_i,
     input  wire [               2:0] line_cls_i,
+    input  wire [               2:0] line_kind_i,
     // a MAC control frame waits or is on the line (level)
     input  wire                      fc_pending_i,
     // MAC merge: a preemptable frame is on the line, the octets it still takes before an
@@ -74,6 +78,7 @@ module vg_txsel_guard #(
     output wire                      quiet_o
 );
 
+  `include "vg_mac.vh"
   `include "vg_txsel.vh"
 
   localparam integer NC = NUM_CLASSES;
@@ -83,6 +88,7 @@ module vg_txsel_guard #(
   localparam [BW-1:0] LAT_OCT = 20'd192;  // pop to line: 24 cycles
   localparam [BW-1:0] AGE_OCT = 20'd67;  // time sample age at the pop (8 cycles), DIC 3
   localparam [15:0] PRE_OCT = 16'd24;
+  localparam [BW-1:0] PRE_BL = 20'd24;  // PRE_OCT in the backlog's width
   localparam [15:0] FC_OCT = 16'd84;  // minimum frame, preamble and SFD, minimum gap
   localparam [BW-1:0] OCT_CYC = 20'd8;
   localparam [RW-1:0] REM_MAX = {RW{1'b1}};
@@ -228,6 +234,95 @@ module vg_txsel_guard #(
     end
   end
 
+  // ---- line correction of the preemptable allowance ----
+  // Every preemptable frame is charged PRE_OCT at its pop (it may be cut once). Its
+  // mPackets on the line are in order, one frame at a time. The end of a START or CONT
+  // mPacket is the frame's end when no frame is open at the merge (pre_busy_i low: a cut
+  // frame stays open until its last beat has passed the merge, after its continuation has
+  // started on the line); otherwise it waits (pend_q) for the next preemptable mPacket: a
+  // CONT start (it was a cut) or a START start (it was the frame's end), or for pre_busy_i
+  // low. At the frame's end the allowance is removed unless a continuation used it (used_q);
+  // a continuation after the first adds PRE_OCT (a further fragment). A preemptable class
+  // sent whole as EXPRESS (preemption not active) gives its allowance back at its end.
+  reg           pend_q;  // a START/CONT mPacket has ended: the frame's end or a cut
+  reg           pend_d;
+  reg           used_q;  // the frame on the line has a continuation: its allowance is used
+  reg           used_d;
+  reg           refund;  // remove PRE_OCT from the backlog (next cycle)
+  reg           recharge;  // add PRE_OCT (next cycle)
+  reg  [BW-1:0] adj_dec_q;
+  reg           adj_rch_q;
+  reg  [BW-1:0] adj_lat_q;
+  reg  [BW-1:0] adj_ofs_q;
+  reg  [BW-1:0] adj_age_q;
+  wire          k_exp = line_kind_i == VG_MM_KIND_EXPRESS;
+  wire          k_start = line_kind_i == VG_MM_KIND_START;
+  wire          k_cont = line_kind_i == VG_MM_KIND_CONT;
+  wire          cls_pre = |(preempt_i & ({{(NC - 1) {1'b0}}, 1'b1} << line_cls_i));
+
+  always @* begin : p_allow
+    pend_d   = pend_q;
+    used_d   = used_q;
+    refund   = 1'b0;
+    recharge = 1'b0;
+    if (line_beat_i && line_sof_i && k_cont) begin
+      // a continuation: the end before it was a cut
+      pend_d   = 1'b0;
+      used_d   = 1'b1;
+      recharge = used_q;
+    end else if (line_beat_i && line_sof_i && k_start) begin
+      // a new frame: the one before it ended whole or with its continuations
+      pend_d = 1'b0;
+      used_d = 1'b0;
+      refund = pend_q & ~used_q;
+    end else if (line_beat_i && line_eof_i && (k_start || k_cont)) begin
+      if (!pre_busy_i) begin
+        used_d = 1'b0;
+        refund = ~used_q;
+      end else begin
+        pend_d = 1'b1;
+      end
+    end else if (line_beat_i && line_eof_i && k_exp && cls_pre) begin
+      refund = 1'b1;
+    end else if (!line_beat_i && pend_q && !pre_busy_i) begin
+      pend_d = 1'b0;
+      used_d = 1'b0;
+      refund = ~used_q;
+    end
+  end
+
+  always @(posedge clk_core_i or negedge rst_core_ni) begin : p_allow_q
+    if (!rst_core_ni) begin
+      pend_q    <= 1'b0;
+      used_q    <= 1'b0;
+      adj_dec_q <= OCT_CYC;
+      adj_rch_q <= 1'b0;
+      adj_lat_q <= LAT_OCT;
+      adj_ofs_q <= -OCT_CYC;
+      adj_age_q <= AGE_OCT - OCT_CYC;
+    end else begin
+      pend_q    <= pend_d;
+      used_q    <= used_d;
+      adj_rch_q <= recharge;
+      if (refund) begin
+        adj_dec_q <= OCT_CYC + PRE_BL;
+        adj_lat_q <= LAT_OCT + PRE_BL;
+        adj_ofs_q <= -(OCT_CYC + PRE_BL);
+        adj_age_q <= AGE_OCT - (OCT_CYC + PRE_BL);
+      end else if (recharge) begin
+        adj_dec_q <= OCT_CYC;
+        adj_lat_q <= LAT_OCT - PRE_BL;
+        adj_ofs_q <= PRE_BL - OCT_CYC;
+        adj_age_q <= AGE_OCT + (PRE_BL - OCT_CYC);
+      end else begin
+        adj_dec_q <= OCT_CYC;
+        adj_lat_q <= LAT_OCT;
+        adj_ofs_q <= -OCT_CYC;
+        adj_age_q <= AGE_OCT - OCT_CYC;
+      end
+    end
+  end
+
   // ---- line model: backlog and per-class frame ends ----
   reg [   BW-1:0] backlog_q;
   reg [NC*BW-1:0] cend_q;
@@ -252,30 +347,38 @@ module vg_txsel_guard #(
 
   // Backlog after a pop, for each combination of the requests, from registers only: the
   // requests (fire_*_i, late in the cycle) select. A pop leaves more than LAT_OCT octets.
-  wire [BW-1:0] bl_dec = (backlog_q > OCT_CYC) ? backlog_q - OCT_CYC : {BW{1'b0}};
-  wire [BW-1:0] bl_lat = (backlog_q > LAT_OCT) ? backlog_q : LAT_OCT;
-  wire [BW-1:0] bl_e = bl_lat + {4'd0, oct_e} - OCT_CYC;
-  wire [BW-1:0] bl_p = bl_lat + {4'd0, oct_p} - OCT_CYC;
-  wire [BW-1:0] bl_ep = bl_lat + {4'd0, oct_e} + {4'd0, oct_p} - OCT_CYC;
+  // This cycle's correction from the line (adj_*_q, registered: PRE_OCT removed or added)
+  // enters as register operands, so the depth is that of the uncorrected model: without a
+  // pop the backlog falls by adj_dec_q (8, or 8 + PRE_OCT) or, on adj_rch_q, rises by
+  // PRE_OCT - 8; the latency floor of a pop is adj_lat_q (max(backlog - PRE_OCT, LAT_OCT)
+  // is max(backlog, LAT_OCT + PRE_OCT) - PRE_OCT), and the pop's sum adds adj_ofs_q (-8,
+  // -8 - PRE_OCT or PRE_OCT - 8) or adj_age_q = AGE_OCT + adj_ofs_q, modulo 2^BW: the
+  // results stay positive (a pop leaves more than LAT_OCT - PRE_OCT).
+  wire [BW-1:0] bl_dec = adj_rch_q ? backlog_q + (PRE_BL - OCT_CYC) :
+      (backlog_q > adj_dec_q) ? backlog_q - adj_dec_q : {BW{1'b0}};
+  wire [BW-1:0] bl_lat = (backlog_q > adj_lat_q) ? backlog_q : adj_lat_q;
+  wire [BW-1:0] bl_e = bl_lat + {4'd0, oct_e} + adj_ofs_q;
+  wire [BW-1:0] bl_p = bl_lat + {4'd0, oct_p} + adj_ofs_q;
+  wire [BW-1:0] bl_ep = bl_lat + {4'd0, oct_e} + {4'd0, oct_p} + adj_ofs_q;
   wire [BW-1:0] base_idle = ((bl_dec > LAT_OCT) ? bl_dec : LAT_OCT) + AGE_OCT;
-  wire [BW-1:0] base_e = bl_lat + {4'd0, oct_e} + (AGE_OCT - OCT_CYC);
-  wire [BW-1:0] base_p = bl_lat + {4'd0, oct_p} + (AGE_OCT - OCT_CYC);
-  wire [BW-1:0] base_ep = bl_lat + {4'd0, oct_e} + {4'd0, oct_p} + (AGE_OCT - OCT_CYC);
+  wire [BW-1:0] base_e = bl_lat + {4'd0, oct_e} + adj_age_q;
+  wire [BW-1:0] base_p = bl_lat + {4'd0, oct_p} + adj_age_q;
+  wire [BW-1:0] base_ep = bl_lat + {4'd0, oct_e} + {4'd0, oct_p} + adj_age_q;
   wire [NC-1:0] pop = (pick_e_i & {NC{fire_e_i}}) | (pick_p_i & {NC{fire_p_i}});
-  reg  [BW-1:0] backlog_d;
-  reg  [BW-1:0] base_d;
+  reg [BW-1:0] backlog_d;
+  reg [BW-1:0] base_d;
 
   // Express frames behind a preemptable frame on the line (preemption active): they wait
   // only for its next allowed cut (pre_yield_i, registered), not for its whole remainder.
   // e_end_q: octets from now to the end of the last express frame popped; ahead: octets
   // before an express frame popped now could start. Without a preemptable frame on the
   // line, ahead is the whole backlog, as for every class.
-  reg  [BW-1:0] e_end_q;
-  reg  [BW-1:0] y_q;
-  reg           pb_q;
-  reg  [BW-1:0] e_end_d;
-  reg  [BW-1:0] base_e_d;
-  reg  [BW-1:0] base_e_q;
+  reg [BW-1:0] e_end_q;
+  reg [BW-1:0] y_q;
+  reg pb_q;
+  reg [BW-1:0] e_end_d;
+  reg [BW-1:0] base_e_d;
+  reg [BW-1:0] base_e_q;
   wire [BW-1:0] e_dec = (e_end_q > OCT_CYC) ? e_end_q - OCT_CYC : {BW{1'b0}};
   wire [BW-1:0] e_ahead = (e_dec > y_q) ? e_dec : y_q;
   wire [BW-1:0] e_ahead_lat = (e_ahead > LAT_OCT) ? e_ahead : LAT_OCT;

@@ -347,6 +347,7 @@ module vg_txsel_top #(
       .line_sof_i      (line_sof_i),
       .line_eof_i      (line_eof_i),
       .line_cls_i      (line_cls_i),
+      .line_kind_i     (line_kind_i),
       .fc_pending_i    (fc_pending_i),
       .pre_busy_i      (mm_pre_busy_i),
       .pre_yield_i     (mm_pre_yield_octets_i),

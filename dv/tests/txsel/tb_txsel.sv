@@ -226,6 +226,11 @@ module tb_txsel;
         t    = new(test_name, vif);
         test = t;
       end
+      "txsel_guard_drift": begin
+        txsel_test_guard_drift t;
+        t    = new(test_name, vif);
+        test = t;
+      end
       default: begin
         $display("FAIL %s: unknown test", test_name);
         $finish;

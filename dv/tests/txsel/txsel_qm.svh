@@ -7,7 +7,9 @@
 // starts no earlier than LAT_CYC cycles after its pop. Every pop is recorded with its
 // class, engine, length, time and its start and end on the modelled line. The line's beats
 // (one per cycle from a frame's start to the end of its FCS, sof and eof marked) drive the
-// selector's line_* inputs; stall_line() holds the line, delaying every frame not yet sent.
+// selector's line_* inputs, with the merge's kind: a frame of the preemptable engine popped
+// while preemption is active goes as a START mPacket (a continuation as CONT), others as
+// EXPRESS; stall_line() holds the line, delaying every frame not yet sent.
 class txsel_qm;
   localparam int NC = 8;
   localparam int LAT_CYC = 20;  // pop to first octet on the line
@@ -21,9 +23,14 @@ class txsel_qm;
     bit     eng_p;
     bit     ctrl;  // a MAC control frame of the merge (not popped by the selector)
     bit     cont;  // a continuation fragment of a preempted frame (the MAC merge test)
+    bit     mpk;  // sent as mPackets (preemptable engine, preemption active at the pop)
     int     frag_off;  // frame data octets sent before this fragment
   } pop_t;
-  // line_kind_i of a MAC control frame (the merge's frame kinds, after RESPOND)
+  // line_kind_i: the merge's frame kinds (EXPRESS, START, CONT), a MAC control frame after
+  // RESPOND
+  localparam bit [2:0] LINE_KIND_EXPRESS = 3'd0;
+  localparam bit [2:0] LINE_KIND_START = 3'd1;
+  localparam bit [2:0] LINE_KIND_CONT = 3'd2;
   localparam bit [2:0] LINE_KIND_CTRL = 3'd5;
   virtual txsel_if vif;
   int              q[NC][$];  // frame lengths per class
@@ -82,6 +89,7 @@ class txsel_qm;
     p.eng_p      = eng_p;
     p.ctrl       = 1'b0;
     p.cont       = 1'b0;
+    p.mpk        = eng_p && vif.mm_preempt_active;
     p.frag_off   = 0;
     p.start_ps   = (line_free_ps > t + LAT_CYC * vif.cyc_ps) ? line_free_ps :
         t + LAT_CYC * vif.cyc_ps;
@@ -105,6 +113,7 @@ class txsel_qm;
     p.eng_p       = 1'b0;
     p.ctrl        = 1'b1;
     p.cont        = 1'b0;
+    p.mpk         = 1'b0;
     p.frag_off    = 0;
     p.start_ps    = (line_free_ps > t + 4 * vif.cyc_ps) ? line_free_ps : t + 4 * vif.cyc_ps;
     p.end_ps      = p.start_ps + longint'(line_oct(len, ipg)) * vif.cyc_ps / 8;
@@ -144,7 +153,8 @@ class txsel_qm;
     vif.line_kind <= 3'd0;
     if (li < pops.size() && pops[li].start_ps <= t) begin
       vif.line_beat <= 1'b1;
-      vif.line_kind <= pops[li].ctrl ? LINE_KIND_CTRL : 3'd0;
+      vif.line_kind <= pops[li].ctrl ? LINE_KIND_CTRL : !pops[li].mpk ? LINE_KIND_EXPRESS :
+          pops[li].cont ? LINE_KIND_CONT : LINE_KIND_START;
       vif.line_cls  <= 3'(pops[li].cls);
       vif.line_sof  <= t < pops[li].start_ps + vif.cyc_ps;
       vif.line_eof  <= t + vif.cyc_ps >= pops[li].data_end_ps;
