@@ -68,7 +68,6 @@ Not built or limited (also in the known issues):
 * ``TAS_CTRL.LINE_25G`` is taken for the window closes when a list is prepared (at
   ConfigChange): a change of the line rate takes effect for the guard band with the next
   ConfigChange.
-* A write to the list window takes the whole word (PSTRB is not applied there).
 
 Structure
 =========
@@ -222,9 +221,13 @@ step to the gates of the new time: about 100 + 3 x 256 cycles (2.3 us at 25G, 5.
 request, the operational gate states and the operational list length; ``TAS_CHANGE_*``
 the change time of the pending or last configuration. With ``TAS_CTRL.OPER_VIEW`` the
 window reads the operational list, otherwise the admin list; writes always go to the
-admin list. A window access waits for the RAM port: the schedule's fetch first (1 cycle),
-and after reset the clear of both lists (2 x ``GCL_DEPTH`` cycles, so that both views read
-zero). A ConfigChange while
+admin list. A write changes only the byte lanes its PSTRB selects (``gcl_wstrb_i``): a write
+that leaves out a lane holding bits of the word reads the entry word and writes it back
+merged in the cycle its data come (read-modify-write, acknowledged 3 cycles after the
+request, as a read); bits outside the fields read zero. A window access waits for the RAM
+port: the schedule's fetch first (1 cycle), and after reset the clear of both lists (2 x
+``GCL_DEPTH`` cycles, so that both views read zero). ``TAS_CHANGE_*`` read 0 after reset,
+until the first ConfigChange has been timed. A ConfigChange while
 another is pending restarts it with the new values. ``ENABLE`` low stops the schedule: every
 gate open, nothing pending.
 
@@ -574,6 +577,10 @@ txsel_prio        strict priority across pops: frames of a higher and a lower cl
                   released onto an idle line: every frame of the higher class is popped
                   first; both engines, without a schedule and with an all-open one
                   (``_10g``, ``txsel_sp_prio``: at 10G and in the sensor-port parameters)
+txsel_window      ``TAS_CHANGE_*`` read 0 after reset from a random initial state; list
+                  window writes with random data and every PSTRB pattern on both words of
+                  random entries read back as a copy in the bench that changes only the
+                  strobed bytes (``txsel_sp_window``: sensor-port)
 txsel_guard_drift
                   the guard band's line model under a preemptable stream, with the MAC
                   merge line model cutting frames: after 24 cycles of back-to-back

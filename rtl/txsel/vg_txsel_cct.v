@@ -15,7 +15,8 @@
 // Latency: done_o pulses 2 cycles after start_i for a future base time (change), 98 to 100
 // cycles after it otherwise; chg_*_o (change runs only), anc_*_o and past_o hold from done_o
 // until the next start_i. A start_i during a sequence restarts it.
-// Clock: clk_core_i. Reset: rst_core_ni, active-low asynchronous (control state only).
+// Clock: clk_core_i. Reset: rst_core_ni, active-low asynchronous (control state and the
+// change time, which reads 0 until the first change).
 // Parameters: LEAD_NS 1..100000 (ns between the request and the earliest change).
 module vg_txsel_cct #(
     parameter integer LEAD_NS = 10000
@@ -177,9 +178,13 @@ module vg_txsel_cct #(
     end
   end
 
-  // result registers: loaded when the sequence ends
-  always @(posedge clk_core_i) begin : p_res_q
-    if (st_q == ST_DIFF && !t0_ge_b) begin
+  // result registers: loaded when the sequence ends; reset, since they are read as
+  // TAS_CHANGE_* (reset value 0) before the first ConfigChange
+  always @(posedge clk_core_i or negedge rst_core_ni) begin : p_res_q
+    if (!rst_core_ni) begin
+      chg_sec_q <= 48'd0;
+      chg_ns_q  <= 30'd0;
+    end else if (st_q == ST_DIFF && !t0_ge_b) begin
       chg_sec_q <= b_sec_q;
       chg_ns_q  <= b_ns_q;
     end else if (st_q == ST_FIN && !t0_norm && !anc_q) begin

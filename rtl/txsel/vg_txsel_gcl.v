@@ -9,7 +9,9 @@
 // Admin port, by priority: the clear after reset (every entry of both lists written to
 // zero, 2 x GCL_DEPTH cycles, so the window reads zero), a register access, the preparation's
 // reads. Operational port, by priority: the schedule's fetch, a register read of the
-// operational list (oper_view), the preparation's writes.
+// operational list (oper_view), the preparation's writes. A write changes only the byte
+// lanes of gcl_wstrb_i: one that leaves a lane of the word's bits out reads the entry word
+// and writes it back merged in the cycle its read data come (read-modify-write).
 // Latency: fetch_req_i -> fetch_vld_o 1 cycle (never delayed). A register access is
 // acknowledged (gcl_ack_o, read data on gcl_rdata_o) 1 to 2 x GCL_DEPTH + 3 cycles after it
 // (the clear after reset holds it). Preparation: about 4 cycles per entry once started;
@@ -68,6 +70,10 @@ module vg_txsel_gcl #(
   localparam [1:0] ARD_NONE = 2'd0;
   localparam [1:0] ARD_REG = 2'd1;
   localparam [1:0] ARD_COPY = 2'd2;
+  localparam [1:0] ARD_RMW = 2'd3;  // the read of a write with part of its lanes
+  // byte lanes that hold bits of each word: gates and operation [9:0], interval [29:0]
+  localparam [3:0] LANES_G = 4'b0011;
+  localparam [3:0] LANES_T = 4'b1111;
 
   generate
     if (GCL_DEPTH < 8 || GCL_DEPTH > 256 || (GCL_DEPTH & (GCL_DEPTH - 1)) != 0) begin : g_bad
@@ -87,6 +93,8 @@ module vg_txsel_gcl #(
   reg req_word_q;
   reg [AW-1:0] req_idx_q;
   reg [TW-1:0] req_wdata_q;  // a gates word uses its low GW bits
+  reg [3:0] req_strb_q;  // byte lanes the write changes
+  reg req_rmw_q;  // a write that leaves lanes of the word out: read first
   reg [1:0] ard_q;  // admin RAM read in flight
   reg ord_reg_q;  // operational RAM register read in flight
   reg ack_q;
@@ -100,18 +108,36 @@ module vg_txsel_gcl #(
   reg fetch_vld_q;
 
   // ---- admin RAM port ----
-  wire reg_adm = req_pend_q & ~req_oper_q | req_pend_q & req_wr_q;
-  wire reg_adm_go = reg_adm & ~clr_busy_q;
-  wire cp_rd_go = prep_rd_req & ~clr_busy_q & ~reg_adm;
-  wire adm_cs = clr_busy_q | reg_adm_go | cp_rd_go;
-  wire adm_we_g = clr_busy_q | (reg_adm_go & req_wr_q & ~req_word_q);
-  wire adm_we_t = clr_busy_q | (reg_adm_go & req_wr_q & req_word_q);
-  wire [AW-1:0] adm_addr = clr_busy_q ? clr_idx_q[AW-1:0] : reg_adm_go ? req_idx_q :
-      prep_rd_idx[AW-1:0];
-  wire [GW-1:0] adm_wd_g = clr_busy_q ? {GW{1'b0}} : req_wdata_q[GW-1:0];
-  wire [TW-1:0] adm_wd_t = clr_busy_q ? {TW{1'b0}} : req_wdata_q[TW-1:0];
+  // A write with all the lanes of its word goes in one access; one without reads the word
+  // first (ARD_RMW) and writes the merge in the next cycle (rmw_wr), ahead of any other
+  // user of the port (the clear runs only after reset, before any access).
   wire [GW-1:0] adm_rd_g;
   wire [TW-1:0] adm_rd_t;
+  wire rmw_wr = (ard_q == ARD_RMW);
+  wire reg_adm = req_pend_q & ~req_oper_q | req_pend_q & req_wr_q;
+  wire reg_adm_go = reg_adm & ~clr_busy_q;
+  wire wr_whole = reg_adm_go & req_wr_q & ~req_rmw_q;
+  wire cp_rd_go = prep_rd_req & ~clr_busy_q & ~reg_adm & ~rmw_wr;
+  wire adm_cs = clr_busy_q | reg_adm_go | rmw_wr | cp_rd_go;
+  wire adm_we_g = clr_busy_q | ((wr_whole | rmw_wr) & ~req_word_q);
+  wire adm_we_t = clr_busy_q | ((wr_whole | rmw_wr) & req_word_q);
+  wire [AW-1:0] adm_addr = clr_busy_q ? clr_idx_q[AW-1:0] : (reg_adm_go | rmw_wr) ? req_idx_q :
+      prep_rd_idx[AW-1:0];
+  // the entry word merged: the strobed lanes from the write, the others as read
+  reg [TW-1:0] rmw_data;
+
+  always @* begin : p_rmw_data
+    integer          b;
+    reg     [TW-1:0] old_w;
+    old_w = req_word_q ? adm_rd_t : {{(TW - GW) {1'b0}}, adm_rd_g};
+    for (b = 0; b < TW; b = b + 1) begin
+      rmw_data[b] = req_strb_q[b>>3] ? req_wdata_q[b] : old_w[b];
+    end
+  end
+
+  wire [TW-1:0] wr_word = rmw_wr ? rmw_data : req_wdata_q;
+  wire [GW-1:0] adm_wd_g = clr_busy_q ? {GW{1'b0}} : wr_word[GW-1:0];
+  wire [TW-1:0] adm_wd_t = clr_busy_q ? {TW{1'b0}} : wr_word;
 
   vg_ram_1p #(
       .WIDTH(GW),
@@ -172,7 +198,9 @@ module vg_txsel_gcl #(
   end
 
   // ---- register access: held until its port takes it, acknowledged with its data ----
-  wire reg_go = reg_adm_go | reg_opr_go;
+  wire       reg_go = reg_adm_go | reg_opr_go;
+  // the lanes of the word addressed by a new access
+  wire [3:0] lanes = gcl_word_i ? LANES_T : LANES_G;
 
   always @(posedge clk_core_i or negedge rst_core_ni) begin : p_req_q
     if (!rst_core_ni) begin
@@ -181,6 +209,7 @@ module vg_txsel_gcl #(
       req_oper_q <= 1'b0;
       req_word_q <= 1'b0;
       req_idx_q  <= {AW{1'b0}};
+      req_rmw_q  <= 1'b0;
       ard_q      <= ARD_NONE;
       ord_reg_q  <= 1'b0;
       ack_q      <= 1'b0;
@@ -191,18 +220,21 @@ module vg_txsel_gcl #(
         req_oper_q <= gcl_oper_i;
         req_word_q <= gcl_word_i;
         req_idx_q  <= gcl_idx_i[AW-1:0];
+        req_rmw_q  <= gcl_write_i & ((gcl_wstrb_i & lanes) != lanes);
       end else if (reg_go) begin
         req_pend_q <= 1'b0;
       end
-      ard_q     <= (reg_adm_go & ~req_wr_q) ? ARD_REG : cp_rd_go ? ARD_COPY : ARD_NONE;
+      ard_q <= (reg_adm_go & ~req_wr_q) ? ARD_REG : (reg_adm_go & req_rmw_q) ? ARD_RMW :
+          cp_rd_go ? ARD_COPY : ARD_NONE;
       ord_reg_q <= reg_opr_go;
-      ack_q     <= (reg_adm_go & req_wr_q) | (ard_q == ARD_REG) | ord_reg_q;
+      ack_q <= wr_whole | rmw_wr | (ard_q == ARD_REG) | ord_reg_q;
     end
   end
 
   always @(posedge clk_core_i) begin : p_req_data_q
     if (gcl_req_i) begin
       req_wdata_q <= gcl_wdata_i[TW-1:0];
+      req_strb_q  <= gcl_wstrb_i;
     end
   end
 
@@ -212,7 +244,7 @@ module vg_txsel_gcl #(
       rdata_q <= req_word_q ? {2'b00, adm_rd_t} : {22'd0, adm_rd_g};
     end else if (ord_reg_q) begin
       rdata_q <= req_word_q ? {2'b00, opr_rd[GW+:TW]} : {22'd0, opr_rd[GW-1:0]};
-    end else if (reg_adm_go & req_wr_q) begin
+    end else if (wr_whole | rmw_wr) begin
       rdata_q <= 32'd0;
     end
   end
@@ -274,8 +306,7 @@ module vg_txsel_gcl #(
   assign fetch_iv_o    = opr_rd[GW+:TW];
   assign fetch_close_o = opr_rd[OW-1:GW+TW];
 
-  wire unused_in = ^{gcl_idx_i, fetch_idx_i, gcl_wdata_i[31:TW], gcl_wstrb_i, prep_rd_idx,
-                     prep_wr_idx};
+  wire unused_in = ^{gcl_idx_i, fetch_idx_i, gcl_wdata_i[31:TW], prep_rd_idx, prep_wr_idx};
 
 endmodule
 `resetall

@@ -98,6 +98,7 @@ module tb_txsel;
       .gcl_idx_i           (vif.gcl_idx),
       .gcl_word_i          (vif.gcl_word),
       .gcl_wdata_i         (vif.gcl_wdata),
+      .gcl_wstrb_i         (vif.gcl_wstrb),
       .gcl_ack_o           (vif.gcl_ack),
       .gcl_rdata_o         (vif.gcl_rdata),
       .cfg_cbs_idle_i      (vif.cfg_cbs_idle[P_NS*32-1:0]),
@@ -223,6 +224,11 @@ module tb_txsel;
       end
       "txsel_prio": begin
         txsel_test_prio t;
+        t    = new(test_name, vif);
+        test = t;
+      end
+      "txsel_window": begin
+        txsel_test_window t;
         t    = new(test_name, vif);
         test = t;
       end

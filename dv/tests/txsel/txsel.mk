@@ -86,8 +86,8 @@ test-txsel_sp_cbs_gate: $(TXSEL_SP_BIN)
 # Shapers under the tc cbs formulas, the hiCredit/loCredit clamp, the guard band's close
 # arithmetic and its preemption charge, holdAdvance/releaseAdvance, the schedule across PTP
 # steps, change times on a multiple of the cycle time, per-class overrun events, strict
-# priority across pops of short frames and the guard band's line model under a preemptable
-# stream
+# priority across pops of short frames, the list window's write strobes with the reset
+# value of the change time, and the guard band's line model under a preemptable stream
 # (name | build gw or sp | seed | test | plusargs joined by ~). The credit curve of every
 # shaped frame comes from the shaper model dv/model/vg_cbs_model.sv.
 TXSEL_TSN := \
@@ -126,6 +126,8 @@ TXSEL_TSN := \
   txsel_prio:gw:352:txsel_prio: \
   txsel_prio_10g:gw:353:txsel_prio:+rate10g \
   txsel_sp_prio:sp:354:txsel_prio:+rate10g \
+  txsel_window:gw:355:txsel_window: \
+  txsel_sp_window:sp:356:txsel_window:+rate10g \
   txsel_guard_drift:gw:357:txsel_guard_drift: \
   txsel_guard_drift_10g:gw:358:txsel_guard_drift:+rate10g \
   txsel_sp_guard_drift:sp:359:txsel_guard_drift:+rate10g

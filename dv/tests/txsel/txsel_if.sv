@@ -63,6 +63,7 @@ interface txsel_if;
   logic [       7:0] gcl_idx;
   logic              gcl_word;
   logic [      31:0] gcl_wdata;
+  logic [       3:0] gcl_wstrb;  // PSTRB of a window write
   logic              gcl_ack;
   logic [      31:0] gcl_rdata;
   // shapers

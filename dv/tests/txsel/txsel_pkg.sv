@@ -28,5 +28,6 @@ package txsel_pkg;
   `include "txsel_test_chg_mult.svh"
   `include "txsel_test_ovr_stat.svh"
   `include "txsel_test_prio.svh"
+  `include "txsel_test_window.svh"
   `include "txsel_test_guard_drift.svh"
 endpackage

@@ -63,6 +63,7 @@ class txsel_test_base;
     vif.gcl_idx          = '0;
     vif.gcl_word         = 1'b0;
     vif.gcl_wdata        = '0;
+    vif.gcl_wstrb        = 4'hF;
     vif.cfg_cbs_idle     = '0;
     vif.cfg_cbs_hi       = '0;
     vif.cfg_cbs_lo       = '0;
@@ -83,8 +84,9 @@ class txsel_test_base;
     cycles(2);
   endtask
 
-  // ---- list window ----
-  task gcl_access(bit wr, bit oper, int idx, bit word, bit [31:0] wd, output bit [31:0] rd);
+  // ---- list window (a write with all byte lanes unless strb is given) ----
+  task gcl_access(bit wr, bit oper, int idx, bit word, bit [31:0] wd, output bit [31:0] rd,
+                  input bit [3:0] strb = 4'hF);
     @(posedge vif.clk);
     vif.gcl_req   <= 1'b1;
     vif.gcl_write <= wr;
@@ -92,6 +94,7 @@ class txsel_test_base;
     vif.gcl_idx   <= 8'(idx);
     vif.gcl_word  <= word;
     vif.gcl_wdata <= wd;
+    vif.gcl_wstrb <= strb;
     @(posedge vif.clk);
     vif.gcl_req <= 1'b0;
     while (!vif.gcl_ack) @(posedge vif.clk);
