@@ -654,6 +654,17 @@ is combinational from the queue manager's ready register into its pop, which the
 constraints budget at 30 % of the period on each side; its slack in the whole design is
 not measured.
 
+With the strict-priority placeholders, the guard band's line correction and the list's
+byte-lane writes, ``make synth-unit-txsel SYN_CFG=gateway`` (same flow) gives 54,353 cells
+(55,371 for the tree before them, run the same day), a worst setup slack of +322.6 ps
+(``cfg_line_25g_i`` to the shaper step sequencer's accumulator; +287.7 ps before) and
++797.6 ps register to register (+704.1 before). From ``deq_e_ready_i`` (input delay 30 %):
+to the pick registers +1,242 ps (13 levels; +1,195, 12 before), to ``deq_e_valid_o`` +708 ps
+(+729), to the guard band's backlog +598 ps (27 levels; +940, 18 before: synthesis shares
+one adder among the backlog sums of the request combinations, so the request enters ahead
+of the carry chain instead of selecting after it), to a shaper's octets to send +376 ps
+(+556 before). The sensor-port configuration was not synthesized again.
+
 The figures before are those of the previous release, measured the same way. The
 selector grew by about 6,000 cells on the sensor-port and 10,700 on the gateway with the exact shaper (octets to send, the
 projection multiply), the re-anchor (the running and pending lists' base times, the anchor
