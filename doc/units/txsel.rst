@@ -68,7 +68,6 @@ Not built or limited (also in the known issues):
 * ``TAS_CTRL.LINE_25G`` is taken for the window closes when a list is prepared (at
   ConfigChange): a change of the line rate takes effect for the guard band with the next
   ConfigChange.
-* A write to the list window takes the whole word (PSTRB is not applied there).
 
 Structure
 =========
@@ -222,9 +221,13 @@ step to the gates of the new time: about 100 + 3 x 256 cycles (2.3 us at 25G, 5.
 request, the operational gate states and the operational list length; ``TAS_CHANGE_*``
 the change time of the pending or last configuration. With ``TAS_CTRL.OPER_VIEW`` the
 window reads the operational list, otherwise the admin list; writes always go to the
-admin list. A window access waits for the RAM port: the schedule's fetch first (1 cycle),
-and after reset the clear of both lists (2 x ``GCL_DEPTH`` cycles, so that both views read
-zero). A ConfigChange while
+admin list. A write changes only the byte lanes its PSTRB selects (``gcl_wstrb_i``): a write
+that leaves out a lane holding bits of the word reads the entry word and writes it back
+merged in the cycle its data come (read-modify-write, acknowledged 3 cycles after the
+request, as a read); bits outside the fields read zero. A window access waits for the RAM
+port: the schedule's fetch first (1 cycle), and after reset the clear of both lists (2 x
+``GCL_DEPTH`` cycles, so that both views read zero). ``TAS_CHANGE_*`` read 0 after reset,
+until the first ConfigChange has been timed. A ConfigChange while
 another is pending restarts it with the new values. ``ENABLE`` low stops the schedule: every
 gate open, nothing pending.
 
@@ -273,6 +276,18 @@ The line is modelled in octets at 8 per core cycle, the line rate at both 10G an
   192 octets (24 cycles) from a pop to the line; it falls by 8 per cycle; the backlog after
   a pop is formed for each combination of the two engines' requests from registers, and
   the requests (late in the cycle) only select;
+* the line corrects the 24 octets of a preemptable frame (``line_*_i``, data frames only):
+  the end of a START or CONT mPacket is the frame's end when no frame is open at the merge
+  (``mm_pre_busy_i`` low; a cut frame stays open until its last beat has passed the merge,
+  after its continuation has started on the line), else it is decided by the next
+  preemptable mPacket (a CONT start: a cut; a START start: the frame's end) or by
+  ``mm_pre_busy_i`` falling; at the frame's end the 24 octets leave the backlog unless a
+  continuation used them, and every continuation after the first adds 24 (a further
+  fragment); a preemptable class sent whole as EXPRESS (preemption not active) gives them
+  back at its end. The correction, registered, enters the next cycle's backlog as a
+  constant (24 more or less to fall, the latency floor 24 higher or lower). So the model
+  runs ahead of the line by at most the allowances of the frames in flight, and a
+  continuous preemptable stream leaves no excess behind it;
 * fit = max(backlog, 192) + frame + 67 <= octets from now to the close, where 67 octets
   cover the age of the time sample at the pop (8 cycles) and the 3 octets the deficit idle
   count may add to a gap. Time to octets: x 3.125 at 25G (``2x + x + x/8``) or x 1.25 at
@@ -393,9 +408,11 @@ Pipeline of the pick
 * S1 registers the queue status, pause and the configuration; the gate states, fit and
   credit come registered from their modules.
 * S2 registers the eligibility per class, split by ``cfg_preempt_map_i`` (1 = preemptable).
-* S3: each engine's pick register is reloaded in every cycle with the highest eligible class
-  of its set (``vg_prio_enc``: class 7 is the highest) that is not busy, and is cleared while
-  ``cfg_tx_en_i`` (as seen by S2) is low.
+* S3: each engine's pick register is reloaded in every cycle with the highest candidate
+  class of its set (``vg_prio_enc``: class 7 is the highest): the eligible classes and the
+  placeholders (below). The pick is valid only when that class is eligible and not busy; a
+  placeholder or a busy class on top loads no pick, so no class below it is requested. The
+  pick is cleared while ``cfg_tx_en_i`` (as seen by S2) is low.
 * Request: ``deq_*_valid_o`` is the pick qualified by the engine's ready and the picked
   class's gate (checked once more from the schedule's register, so no class is requested in
   the cycles between its gate closing and the eligibility showing it), and is taken in its
@@ -405,15 +422,22 @@ Pipeline of the pick
   every request consistent with that cycle's queue status, gate and strict priority, as
   the queue manager's contract asks (a request only for a non-empty class whose head is the
   frame the guard band charges, the highest candidate at every request). A request register
-  held until taken (the previous attempt) broke it: a held request outlived its class's
-  queue state (a quiesce hold shows every queue empty) and kept the selector busy, and a
-  class masked while its own pop settled let a lower class be loaded first (strict priority
-  lost on back-to-back frames). Known timing path: ``deq_*_ready_i`` through the request to
-  the queue manager's pop and the guard band (see "Synthesis").
+  held until taken would break it: a held request outlives its class's queue state (a
+  quiesce hold shows every queue empty). Known timing path: ``deq_*_ready_i`` through the
+  request to the queue manager's pop and the guard band (see "Synthesis").
 
-A class is *busy* (masked in S3) in the cycle it is popped
-and the 2 cycles after, until ``q_nonempty_i`` shows the pop (the queue manager lowers it the cycle after a pop and, with
-more frames, raises it 3 cycles after the pop).
+Strict priority across a pop. A class is *busy* in the cycle it is popped and the 2 cycles
+after: its eligibility still shows the popped frame. Then ``q_nonempty_i`` of the class
+reads empty for up to 3 cycles while the queue manager refills its head (its contract),
+and its eligibility reads false for that time, one cycle more with the guard band on (a
+new head is eligible from its second sample). For all these cycles (the pop cycle and 5
+after it, 6 with the guard band on) the class is a *placeholder* candidate while the
+conditions that do not depend on its head hold (gate open, credit, not paused, not held):
+it stays on top of the priority encoder, so a short frame that lets the engine take its
+next request early cannot let a lower class between two frames of a higher one. A refilled
+head is eligible again and is picked at once: back-to-back frames of one class are
+requested 6 cycles apart (7 with the guard band on), as before, and a class below waits
+for the placeholder only after the higher class's last frame.
 
 Latency (core cycles)
 =====================
@@ -425,6 +449,8 @@ path                                             cycles
 status sample -> pop (decision age at the pop)   3
 accepted pop -> next request of the same class   6 (7 with the guard band on), or
                                                  the engine's next ready cycle
+last pop -> next request of a lower class        7 (8 with the guard band on), or the
+                                                 engine's next ready cycle (same engine)
 PTP time reaches an entry start -> gates         3 (the same with gating on)
 schedule action -> ``sts_sched_idle_o`` low      1
 schedule settled -> ``sts_sched_idle_o`` high    6 (wake time valid after 3)
@@ -481,9 +507,10 @@ Checkers
 a request is raised only in a cycle in which the engine is ready (and so taken); classes
 below ``NUM_CLASSES``; one-hot picks, never one class on both engines; no re-pop before
 the status shows a pop; a request needs ``cfg_tx_en_i`` and ``q_nonempty_i`` three cycles
-earlier; strict priority at every request (the highest candidate of the cycle before); no
-missed opportunity while a candidate with an open gate is there; no pop of a class whose
-gate is closed; no pop of a class paused, or of a preemptable class while
+earlier; strict priority at every request (the highest candidate of the cycle before, a
+class whose head is being refilled counting as one) and no request for such a placeholder;
+no missed opportunity while the highest candidate is eligible with an open gate; no pop
+of a class whose gate is closed; no pop of a class paused, or of a preemptable class while
 Set-And-Hold-MAC was in force with preemption active, 3 cycles earlier; the hold request
 changes only when an entry starts or its advance before it; with the guard band on, one
 pop per cycle and none within 2 cycles of another. That every popped
@@ -544,6 +571,24 @@ txsel_sp_gates    txsel_gates in the sensor-port parameters (2 classes, 8 entrie
 txsel_sp_cbs      one shaper on class 1 at 25 % of 10G, class 0 unshaped, sensor-port
 txsel_guard_span_10g, txsel_cbs_gate_10g, txsel_sp_cbs_gate
                   the same at 10G, and txsel_cbs_gate in the sensor-port parameters
+txsel_prio        strict priority across pops: frames of a higher and a lower class of one
+                  engine queued with ``cfg_tx_en_i`` low (three 60-octet frames over one,
+                  and 20 frames of 1 to 64 octets on each of two random classes), then
+                  released onto an idle line: every frame of the higher class is popped
+                  first; both engines, without a schedule and with an all-open one
+                  (``_10g``, ``txsel_sp_prio``: at 10G and in the sensor-port parameters)
+txsel_window      ``TAS_CHANGE_*`` read 0 after reset from a random initial state; list
+                  window writes with random data and every PSTRB pattern on both words of
+                  random entries read back as a copy in the bench that changes only the
+                  strobed bytes (``txsel_sp_window``: sensor-port)
+txsel_guard_drift
+                  the guard band's line model under a preemptable stream, with the MAC
+                  merge line model cutting frames: after 24 cycles of back-to-back
+                  600-octet preemptable frames, the express window after the stream (line
+                  idle) still takes its 100-octet frame; with class 0 alone, the line is
+                  idle before each close of class 0 for at most one frame with its
+                  allowance, the 67 octets of age, two allowances and 64 octets (``_10g``,
+                  ``txsel_sp_guard_drift``)
 ================  ==========================================================================
 
 Measured (``make test-txsel_cbs``), with the credit falling at sendSlope on the line:
@@ -608,6 +653,17 @@ configuration was not synthesized again. The request path stays a known timing p
 is combinational from the queue manager's ready register into its pop, which the unit
 constraints budget at 30 % of the period on each side; its slack in the whole design is
 not measured.
+
+With the strict-priority placeholders, the guard band's line correction and the list's
+byte-lane writes, ``make synth-unit-txsel SYN_CFG=gateway`` (same flow) gives 54,353 cells
+(55,371 for the tree before them, run the same day), a worst setup slack of +322.6 ps
+(``cfg_line_25g_i`` to the shaper step sequencer's accumulator; +287.7 ps before) and
++797.6 ps register to register (+704.1 before). From ``deq_e_ready_i`` (input delay 30 %):
+to the pick registers +1,242 ps (13 levels; +1,195, 12 before), to ``deq_e_valid_o`` +708 ps
+(+729), to the guard band's backlog +598 ps (27 levels; +940, 18 before: synthesis shares
+one adder among the backlog sums of the request combinations, so the request enters ahead
+of the carry chain instead of selecting after it), to a shaper's octets to send +376 ps
+(+556 before). The sensor-port configuration was not synthesized again.
 
 The figures before are those of the previous release, measured the same way. The
 selector grew by about 6,000 cells on the sensor-port and 10,700 on the gateway with the exact shaper (octets to send, the
