@@ -2279,3 +2279,73 @@ Not run: the unit benches of the statistics and power units against these featur
 design branch changed those benches); top-level runs of the time-stamp unit's own
 ``top_*_ptp_*`` tests after the merges; a PCS reset with traffic (the PCS-reset test runs
 with no traffic, so that any MAC counter change is an error).
+
+Priority after short frames, error tails, stored-frame gaps and open-frame discards
+===================================================================================
+
+Top-level tests written from the architecture (transmission selector: "the highest
+eligible one of that cycle"; "Completions with an error status"; "Pause at every transmit
+wait point, open-frame discards and list-window strobes"), the TX queue manager and PCS
+transmit pages and Introduction to 10 Gigabit 64b/66b (Clause 49), "Transmit State
+Machine"; SerDes loopback, fixed seeds, random initial state, every bound checker on,
+stimulus from the items ``vg_test_*_item``, expected values from the reference model.
+
+===========================  ============  ======================================================
+test                         config        what it checks
+===========================  ============  ======================================================
+top_gw10_prio_short,         gateway 10G,  MAC_CTRL.TX_EN = 0, frames queued until TXQ_FRAMES
+top_gw25_prio_short,         25G; sensor   shows them all, then TX_EN = 1: the classes in line
+top_sp10_prio_short          10G           order against the strict-priority order of the
+                                           queued frames; round 0: three 60-octet frames of the
+                                           highest class then one of class 0 (7, 7, 7, 0;
+                                           sensor-port 1, 1, 1, 0); three rounds of 20 frames of
+                                           1..64 octets on each of two classes, shuffled (every
+                                           frame of the higher class first); counters
+top_gw10_ct_err_tail,        gateway 10G,  48 cases of a B frame of 200..215 octets (swept), a B
+top_gw25_ct_err_tail,        25G; sensor   frame of 60..100 and a cut-through frame of the
+top_sp10_ct_err_tail         10G           higher class A (400..1600 octets) aborted on the
+                                           line by a TKEEP hole or a running length over
+                                           MAX_FRAME_LEN - 4, the second B frame waiting behind
+                                           it: every B frame intact on the line and at host RX
+                                           (model), each aborted frame once with /E/ and a bad
+                                           FCS; at the scrambler input (the model's PCS codec)
+                                           no /S/ after a word with /E/ and no data block after
+                                           a block that is neither start nor data; the TX
+                                           counters, TX discards by reason, cut-through errors
+                                           and FramesLostDueToIntMACXmitError against the model
+top_sp10_mm_store_gap,       sensor 10G;   TXQ_PREEMPT_MAP 1, MM_CTRL = PMAC_EN | TX_EN, class
+top_gw10_mm_store_gap,       gateway       1 cut-through at TXQ_CT_START 1; the host list 249/1,
+top_gw25_mm_store_gap        10G, 25G      759/1, 752/0, 229/0, 1430/1, 696/1, 827/0, 1015/1,
+                                           901/0, 125/0 with TVALID high throughout, then 11
+                                           rounds with lengths within 32 octets and 0..40 idle
+                                           host cycles before a frame: no gap inside a frame at
+                                           either queue engine (``vg_txq_eng_chk`` a_no_gap),
+                                           every mPacket against the MAC merge model, no /E/
+                                           on the line, every frame at host RX, the TX and MAC
+                                           merge counters
+top_gw10_ptp_errcpl_open,    gateway 10G,  12 rounds: a 1514-octet frame of the highest class;
+top_gw25_ptp_errcpl_open,    25G; sensor   once it is on the line, a class-0 cut-through frame
+top_sp10_ptp_errcpl_open     10G           of 200..400 octets with a time-stamp request and a
+                                           TKEEP hole after its first word (open, not popped),
+                                           sometimes a good requesting frame after it: after
+                                           the drain and 20,000 core cycles, one completion per
+                                           aborted frame (code 1, its ID, class 0, time 0), one
+                                           per good frame (code 0, line order), no other
+===========================  ============  ======================================================
+
+Results on this tree (wall time per run on a shared machine in brackets):
+
+* ``top_*_prio_short`` fail (2.6 to 4.2 s): round 0 leaves as 7, 0, 7, 7 (sensor-port
+  1, 0, 1, 1); in the random rounds 6 to 8 lower-class frames leave before the last
+  higher-class frame.
+* ``top_*_ct_err_tail`` fail (4.7 to 6.6 s): the B frame waiting behind an aborted frame
+  loses its start (an error block, then its data blocks, at the scrambler input) and
+  never arrives, in 19 of 48 cases at gateway 10G, 12 at 25G and 17 on the sensor-port;
+  the counters match the model.
+* ``top_*_ptp_errcpl_open`` fail (6.0 to 7.1 s): none of the 12 aborted open frames gets
+  a completion; the good frames' completions come.
+* ``top_sp10_mm_store_gap`` fails (seed 912; 8 of 12 seeds tried fail): the
+  preemptable queue engine leaves a gap inside a stored frame and ``vg_txq_eng_chk``
+  a_no_gap stops the run in the third round (21.4 us); the first round, the list's own
+  lengths with no idle host cycles, passes here. ``top_gw10_mm_store_gap`` and
+  ``top_gw25_mm_store_gap`` pass (8.3 to 8.6 s; seeds 808, 809 and three more each).

@@ -385,3 +385,23 @@ TOP_TESTS_TSN := \
   top_sp10_tas_guard_pre:sensor_port:721:+far
 TEST_NAMES += $(foreach t,$(TOP_TESTS_TSN),$(word 1,$(subst :, ,$(t))))
 $(foreach t,$(TOP_TESTS_TSN),$(eval $(call top_test_rule,$(t))))
+
+# Strict priority after short frames, frames queued behind a cut-through frame that ends
+# in error, stored frames with preemption and a cut-through express class, the completion
+# of an open cut-through frame aborted before any pop (name | configuration | seed |
+# plusargs).
+TOP_TESTS_ORDER := \
+  top_gw10_prio_short:gateway:801: \
+  top_gw25_prio_short:gateway:802:+rate25g \
+  top_sp10_prio_short:sensor_port:803: \
+  top_gw10_ct_err_tail:gateway:804: \
+  top_gw25_ct_err_tail:gateway:805:+rate25g \
+  top_sp10_ct_err_tail:sensor_port:806: \
+  top_sp10_mm_store_gap:sensor_port:912: \
+  top_gw10_mm_store_gap:gateway:808: \
+  top_gw25_mm_store_gap:gateway:809:+rate25g \
+  top_gw10_ptp_errcpl_open:gateway:810: \
+  top_gw25_ptp_errcpl_open:gateway:811:+rate25g \
+  top_sp10_ptp_errcpl_open:sensor_port:812:
+TEST_NAMES += $(foreach t,$(TOP_TESTS_ORDER),$(word 1,$(subst :, ,$(t))))
+$(foreach t,$(TOP_TESTS_ORDER),$(eval $(call top_test_rule,$(t))))

@@ -339,6 +339,22 @@ class vg_test_factory;
         vg_test_rx_reserve_hold t = new(name);
         return t;
       end
+      "top_gw10_prio_short", "top_gw25_prio_short", "top_sp10_prio_short": begin
+        vg_test_prio_short t = new(name);
+        return t;
+      end
+      "top_gw10_ct_err_tail", "top_gw25_ct_err_tail", "top_sp10_ct_err_tail": begin
+        vg_test_ct_err_tail t = new(name);
+        return t;
+      end
+      "top_sp10_mm_store_gap", "top_gw10_mm_store_gap", "top_gw25_mm_store_gap": begin
+        vg_test_mm_store_gap t = new(name);
+        return t;
+      end
+      "top_gw10_ptp_errcpl_open", "top_gw25_ptp_errcpl_open", "top_sp10_ptp_errcpl_open": begin
+        vg_test_ptp_errcpl_open t = new(name);
+        return t;
+      end
       default: return null;
     endcase
   endfunction

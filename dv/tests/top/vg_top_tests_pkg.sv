@@ -100,5 +100,13 @@ package vg_top_tests_pkg;
   `include "vg_test_taprio_stats.sv"
   `include "vg_test_mm_link_flap.sv"
   `include "vg_test_tas_guard_pre.sv"
+  `include "vg_test_prio_short_item.sv"
+  `include "vg_test_prio_short.sv"
+  `include "vg_test_ct_err_tail_item.sv"
+  `include "vg_test_ct_err_tail.sv"
+  `include "vg_test_mm_store_gap_item.sv"
+  `include "vg_test_mm_store_gap.sv"
+  `include "vg_test_ptp_errcpl_open_item.sv"
+  `include "vg_test_ptp_errcpl_open.sv"
   `include "vg_test_factory.sv"
 endpackage
