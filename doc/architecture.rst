@@ -341,7 +341,11 @@ every octet up to the maximum, and a frame of 4 octets or fewer is not delivered
 delivered, [24:16] RX status (``VG_RX_STAT_*``), [63:32] the nanoseconds and [95:64] the
 low 32 bits of the seconds of the SFD timestamp, valid when status bit
 ``VG_RX_STAT_TS_VALID`` (TUSER bit 22) is set, else zero (see "Time-stamp unit" under
-"Interfaces of the TSN features").
+"Interfaces of the TSN features"). RX status bits: 16 FCS_ERR, 17 RUNT, 18 OVERSIZE, 19
+PHY_ERR, 20 REASM_ERR, 21 VLAN, 22 TS_VALID, 23 MAC_CTRL, 24 LEN_ERR. A frame is bad with
+any of FCS_ERR, RUNT, OVERSIZE, PHY_ERR, REASM_ERR, or LEN_ERR while
+``MAC_CTRL.LEN_CHK_DROP`` is set; a bad frame is dropped unless ``MAC_CTRL.DELIVER_BAD``
+is set, and one with REASM_ERR always.
 
 Unit interfaces
 ===============
@@ -1042,7 +1046,9 @@ stream.
   (0 or 4: the lane of the /S/; with 4 the SFD word is the word after the /S/ word and
   holds the SFD on lane 3), ``sfd_tsreq_i``, ``sfd_tsid_i[7:0]``, ``sfd_cls_i[2:0]``,
   ``sfd_kind_i[2:0]``; ``m_axis_ts_*`` out (host domain, the completion layout
-  ``VG_TS_CPL_*``), one completion per request in the order of the frames' ends (see
+  ``VG_TS_CPL_*``: [31:0] nanoseconds, [79:32] seconds, [87:80] the request ID (TUSER[8:1]
+  of the frame), [90:88] the traffic class, [102:96] status, the other bits 0), one
+  completion per request in the order of the frames' ends (see
   "Completions with an error status"); ``evt_ts_avail_o``
   (core: a completion was queued). The timestamp is the message timestamp point (the
   first octet after the SFD) at the PMA: see "Time-stamp paths" below for the sum (the

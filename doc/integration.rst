@@ -74,7 +74,8 @@ Groups, in the order of the module header:
   shift. Both are tied 0 in functional use, and held at 0 by case analysis in the SDC.
 * Host TX AXI4-Stream ``s_axis_tx_*`` and host RX AXI4-Stream ``m_axis_rx_*`` (host
   domain, ``HOST_DATA_W`` bits); TDEST is the traffic class; TUSER as in the
-  architecture ("Host TX AXI4-Stream rules", "Host RX AXI4-Stream").
+  architecture ("Host TX AXI4-Stream rules"; "Host RX AXI4-Stream" numbers every RX
+  status bit and says which make a frame bad).
   ``s_axis_tx_class_ready_o[NUM_CLASSES-1:0]`` (host domain, through a two-flop
   synchronizer, quasi-static): bit c is high while class c has room in the TX buffer for
   one maximum frame (``TXQ_CLASS_ROOM`` is the same status as a register). A host that
@@ -181,10 +182,8 @@ reads it as the block's SDC, or takes its clock definitions and exceptions into 
   PMA 1082.5 ps and RX PCS 1121.1 ps (port paths), RX PMA 2273.5 ps, host 1440.0 ps;
   worst clock-gate enable slack 758.2 ps; no unconstrained endpoint and 557 crossing
   endpoints, each under its bound. The same tree without the flow's gates: 165,983 cells
-  (37,900 um2), the same flip-flops. ``make synth-gateway`` was not run with the gates or
-  with the bounds at the smaller period; its last figures (200,141 cells, core setup
-  slack -16.4 ps from the TX buffer's read engine to the selector's guard band) are from
-  the flow before both.
+  (37,900 um2), the same flip-flops. The gateway (``make synth-gateway``) was not
+  synthesized on this tree.
 * ``make pnr PNR_UNIT=rxra`` (the rate adapter laid out from this flow's netlist, with its
   8 clock gates): 2,819 cells, 425.5 um2, router DRC 0, setup WNS +1410.2 ps, 12 crossing
   paths under their bounds after routing (worst +2271.5 ps at the slow corner), no
@@ -330,6 +329,9 @@ TX completion      ``m_axis_ts_tdata_o[31:0]``     ``[79:32]``: all 48 bits     
 clock read         ``PTP_TIME_NS[29:0]``           ``PTP_TIME_SEC_LO``/``_HI``: all  no
                                                    48 bits
 =================  ==============================  ================================  =======
+
+A TX completion also carries [87:80] the request ID (TUSER[8:1] of its frame), [90:88] the
+traffic class and [102:96] the status; its other bits are 0.
 
 The host extends a field that has the low 32 bits of the seconds with the upper 16 bits of
 the clock's seconds, read within 2^31 s (about 68 years) of the stamp: with ``now`` the

@@ -594,7 +594,7 @@ typedef struct __attribute__ ((__packed__)) {
 #define VG_REGS__TAS_STATUS__GATES_bm 0xff00
 #define VG_REGS__TAS_STATUS__GATES_bp 8
 #define VG_REGS__TAS_STATUS__GATES_bw 8
-#define VG_REGS__TAS_STATUS__GATES_reset 0x0
+#define VG_REGS__TAS_STATUS__GATES_reset 0xff
 #define VG_REGS__TAS_STATUS__OPER_LEN_bm 0x1ff0000
 #define VG_REGS__TAS_STATUS__OPER_LEN_bp 16
 #define VG_REGS__TAS_STATUS__OPER_LEN_bw 9

@@ -553,8 +553,9 @@ access ends with PSLVERR and read data zero, PREADY in the time-out's last cycle
 pulse through ``vg_sync_pulse`` sets ``IRQ_CAUSE.APB_TIMEOUT`` once the core clock runs
 (the synchronizer holds it until then). A request that crossed stays outstanding: its
 answer, when it comes, is dropped, and the next access's request waits for it (within
-its own time-out), so an answer never lands on a later access. A write that timed out is
-still performed when the core domain takes it. A gate control list window access takes
+its own time-out), so an answer never lands on a later access. A write whose request had
+crossed when it timed out is performed when the core domain takes it; one that timed out
+while still waiting behind an earlier access is dropped. A gate control list window access takes
 up to 2 x ``GCL_DEPTH`` + 3 core cycles: at 10G and ``GCL_DEPTH`` 256, about 830 host
 cycles, under the reset time-out.
 

@@ -81,7 +81,9 @@ least seven octets and TPID 0x8100), ``cfg_default_class_i`` otherwise. A class 
 above ``NUM_CLASSES`` is clipped to ``NUM_CLASSES`` - 1.
 
 The configuration inputs are sampled per frame at the stage that uses them; a change in the
-middle of a frame applies from the next frame on.
+middle of a frame applies from the next frame on, except ``cfg_deliver_bad_i``
+(DELIVER_BAD): it is taken when a frame's end reaches the classifier, so a write applies to
+every frame whose end reaches it afterwards, the frame being received included.
 
 Drop rules
 ==========

@@ -117,7 +117,9 @@ MACMergeFrameAssErrorCount, 15 MACMergeFrameSmdErrorCount, 16 MACMergeFrameAssOk
 inserted, 21 idle columns deleted (one-cycle event pulses); from the port event vector
 ``stat_pevt_i``: 22 MAC merge verification restarts on a link failure (bit 0, the
 transmit merge), 23 RX reassemblies closed by the reassembly time-out or a quiesce accept
-(bit 1, the RX MAC), 24 schedule re-anchors after a PTP clock step (bit 2, the selector);
+(bit 1, the RX MAC), 24 schedule re-anchors (bit 2, the selector: one per PTP set, adjust or
+increment change that the running schedule takes, whether the re-anchor result is applied
+or not);
 25 and 26 are reserved for the FEC corrected and uncorrected blocks of the next release
 and read 0. The bits of ``stat_pevt_i`` are one-cycle pulses, any number of them in one
 cycle; each has its own accumulator lane, so each pulse counts once whatever coincides.

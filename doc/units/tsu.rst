@@ -542,18 +542,22 @@ Error bound per time-stamp path (derived)
 
 Each bound is model minus design (the model's exact time of the point at the PMA, or at
 the capture pin, against the unit's output), from the quantization of the path; UI is
-97.0 ps at 10G, 38.8 ps at 25G; T the core period (6.4 ns, 2.56 ns). These are the
-figures a test of the path checks, not the one-core-cycle target of the requirements.
+97.0 ps at 10G, 38.8 ps at 25G; T the core period (6.4 ns, 2.56 ns). They are tighter
+than the one-core-cycle target of the requirements. ``top_*_ts_tight`` checks the TX bounds
+without the start-up term, which the start-ups of its fixed stimulus do not take.
 
 =================  ===========================================  ============  ============
 path               terms                                        10G           25G
 =================  ===========================================  ============  ============
 TX completion      whole ns dropped [0, 1) ns; TX delay: window  -0.16 ..      -0.07 ..
-(two-step)         maximum within 2 UI, centred: +-1 UI;         +1.16 ns      +1.07 ns
-                   delay and lane points rounded to 1/64 cycle:
-                   +-0.52 UI and +0.06 UI; product below 1e-9 ns
+(two-step)         maximum within 2 UI, centred: +-1 UI; start-  +1.36 ns      +1.15 ns
+                   up: at some start-ups the window maximum
+                   sits one gearbox step higher for the whole
+                   run: [0, 2 UI]; delay and lane points
+                   rounded to 1/64 cycle: +-0.52 UI and
+                   +0.06 UI; product below 1e-9 ns
 TX one-step        as the completion, with the 2^-16 ns fraction  -0.16 ..      -0.07 ..
-(origin + corr.)   instead of the whole ns: [0, 0.0000153) ns     +0.16 ns      +0.07 ns
+(origin + corr.)   instead of the whole ns: [0, 0.0000153) ns     +0.36 ns      +0.15 ns
 RX time            synchronizer phase taken as 1/2: +-T/2; base   -3.30 ..      -1.38 ..
                    and position rounded to 1/64 cycle: +-0.1 ns;  +4.30 ns      +2.38 ns
                    whole ns [0, 1) ns; far end at 100 ppm over

@@ -120,7 +120,9 @@ offset ``o`` with ``b`` octets:
    ``floor(C/2)`` slots after the last slot; the slots between are gap slots.
 
 Every gap is between ``ipg - 3`` and ``ipg + 3`` octets and the sum of ``n`` gaps of
-back-to-back frames stays within 3 octets of ``n x ipg``. When no frame is waiting in the
+back-to-back frames stays within 3 octets of ``n x ipg``. Frames shorter than 60 octets
+sent without padding (``MAC_CTRL.PAD_EN`` 0) are not kept back to back: the gap after one
+can exceed ``TX_IPG`` + 3 octets (line rate holds from 64 octets). When no frame is waiting in the
 earliest start slot, a later frame starts on lane 0 of a later slot and the deficit is 0
 (that gap is at least ``ipg + 1`` octets, which repays any deficit). All of this is small
 arithmetic on 6 bits from registered state and the last beat's byte count.

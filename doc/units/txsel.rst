@@ -211,7 +211,9 @@ already past in the new cycle run through in order (catch-up: each entry start t
 4 cycles, its fetch 1), and while they do the gate states and the hold request shown
 (``gates_o``, ``hold_o``) are held and the guard band fits nothing; the cycle end and the
 later entries keep their times. The
-selector pulses ``evt_tas_restep_o`` at the re-anchor (to the statistics unit). A
+selector pulses ``evt_tas_restep_o`` (to the statistics unit) once for every set, adjust or
+increment change that the running schedule takes, whether the re-anchor result is applied
+or not (a small step keeps the same cycle start). A
 configuration change pending at the step, or requested while the re-anchor runs, is timed
 after it (the change time sequence again, about 100 cycles) from its own base time; a
 retime of a change already timed does not count as ConfigChangeError. Worst case from the
@@ -318,7 +320,10 @@ meanwhile. A frame can still overrun its window when the line stalls after its p
 pause, a hold, a fault): ``TAS_OVERRUNS`` (taprio's tx_overruns) counts the gate closes that
 find a frame of their class between its first and last beat on the framer's input
 (``line_beat_i = mac_valid & mac_ready`` with ``mac_sof``, ``mac_eof``, ``mac_cls`` at the top
-level), and raises the TAS_OVERRUN interrupt cause. Only data frames count: express frames
+level), and raises the TAS_OVERRUN interrupt cause. A frame popped while its gate was open
+and stalled until after the close (a hold, express frames popped after it, a fault) starts
+when the stall ends, in the closed gate, and ``TAS_OVERRUNS`` does not count it (no close
+finds it between its first and last beat). Only data frames count: express frames
 and preemptable fragments (``line_kind_i`` EXPRESS, START, CONT); a MAC control frame (its
 kind is control), a verify or a respond mPacket never does. For the statistics unit's
 per-class counters (taprio's per-class transmission overruns) each such close also gives

@@ -592,7 +592,7 @@ function automatic bit vg_reg_table(string cfg, ref vg_reg_desc_t regs[$],
                     32'h00000000, 32'h000001FF, 32'h000001FF, 0, 0, 16'h0000});
     fields.push_back('{56, "LEN", 0, 9});
     regs.push_back('{"TAS_STATUS", 16'h051C, 1, 1, 0, VG_ACC_RO,
-                    32'h00000000, 32'h01FFFF07, 32'h00000000, 0, 0, 16'h0000});
+                    32'h0000FF00, 32'h01FFFF07, 32'h00000000, 0, 0, 16'h0000});
     fields.push_back('{57, "CONFIG_PENDING", 0, 1});
     fields.push_back('{57, "OPER_EN", 1, 1});
     fields.push_back('{57, "HOLD", 2, 1});
@@ -1023,7 +1023,7 @@ function automatic bit vg_reg_table(string cfg, ref vg_reg_desc_t regs[$],
                     32'h00000000, 32'h000001FF, 32'h000001FF, 0, 0, 16'h0000});
     fields.push_back('{56, "LEN", 0, 9});
     regs.push_back('{"TAS_STATUS", 16'h051C, 1, 1, 0, VG_ACC_RO,
-                    32'h00000000, 32'h01FFFF07, 32'h00000000, 0, 0, 16'h0000});
+                    32'h00000300, 32'h01FFFF07, 32'h00000000, 0, 0, 16'h0000});
     fields.push_back('{57, "CONFIG_PENDING", 0, 1});
     fields.push_back('{57, "OPER_EN", 1, 1});
     fields.push_back('{57, "HOLD", 2, 1});

@@ -679,7 +679,7 @@ localparam integer VG_REG_TAS_LIST_LEN_LEN_LSB = 0;
 localparam integer VG_REG_TAS_LIST_LEN_LEN_W = 9;
 // VG_REG_TAS_STATUS RO built: Scheduled traffic status
 localparam [15:0] VG_REG_TAS_STATUS = 16'h051C;
-localparam [31:0] VG_REG_TAS_STATUS_RESET = 32'h00000000;
+localparam [31:0] VG_REG_TAS_STATUS_RESET = 32'h0000FF00;
 localparam [31:0] VG_REG_TAS_STATUS_MASK = 32'h01FFFF07;
 localparam integer VG_REG_TAS_STATUS_BUILT = 1;
 localparam integer VG_REG_TAS_STATUS_LOCKED = 0;

@@ -829,8 +829,8 @@ addrmap vg_regs #(
         field {
             sw = r;
             hw = w;
-            desc = "Operational gate states, bit c for class c";
-        } GATES[15:8] = 0;
+            desc = "Operational gate states, bit c for class c (1 open); every gate open while no schedule runs";
+        } GATES[15:8] = (1 << NUM_CLASSES) - 1;
         field {
             sw = r;
             hw = w;

@@ -107,7 +107,7 @@ What works, each exercised by the tests named in the test plan:
   credit falls at sendSlope while the class's frame is on the line and rises at idleSlope
   while it waits, hiCredit and loCredit applied to that curve) with idleSlope scaled by
   OperCycleTime / GateOpenTime while a schedule runs, per-class transmission overruns,
-  class pause from flow control; the dequeue request to the queue manager from flops.
+  class pause from flow control.
 - IEEE 802.3br MAC merge on transmit: fragments cut at the merge input (SMD-S/SMD-C, frame
   and fragment counts, minimum fragment by addFragSize, no preemption before the minimum
   or when the rest would be under the minimum final fragment), mCRC, verify/respond in
@@ -274,10 +274,12 @@ with the minimum average gap of 12 octets, measured by `make sim` (test
 | 1518 | 0.00520 / 0.00520 | 0.00520 / 0.00520 | 0.00520 |
 | 9216 | 0.00087 / 0.00087 | not run (over the 4 KB buffer) | 0.00087 |
 
-Full line rate is reached at every size (the measured rates differ from the line rate by
-the frames at the ends of each measurement window). Mixed sizes, 64 to 9216 octets at
-random with every class busy, 25G, TX and RX at once: 100.00 % line utilisation in both
-directions over a window of 276 frames (`make test-top_gw25_mixed_throughput`).
+Full line rate is reached at every size from 64 octets (the measured rates differ from the
+line rate by the frames at the ends of each measurement window; frames under 60 octets sent
+without padding are not kept back to back: TX framer page, "Deficit idle count").
+Mixed sizes, 64 to 9216 octets at random with every class busy, 25G, TX and RX at once:
+100.00 % line utilisation in both directions over a window of 276 frames
+(`make test-top_gw25_mixed_throughput`).
 Back-to-back cut-through frames, every class cut-through, host at full rate: 99.98 to
 100.06 % of the line at 64 to 9216 octets (`make test-top_gw25_ct_throughput`), 99.98 to
 100.06 % at 64 to 1518 octets on the sensor-port (`make test-top_sp10_ct_throughput`),
@@ -371,8 +373,11 @@ at line rate (`make test-top_gw25_quiesce_time`); with back-to-back traffic in b
 directions, received frames kept in the RX buffer, worst 269 at 25G and worst 253 on the
 sensor-port, each accept after the close step that ends an open reassembly
 (`make test-top_gw25_pwr_quiesce_traffic
-test-top_sp10_pwr_quiesce_traffic`; 10G on the gateway: see Known issues). With a running
-schedule the selector, MAC merge, framer and statistics unit gate between entries
+test-top_sp10_pwr_quiesce_traffic`; 10G on the gateway: see Known issues); with
+back-to-back 1514-octet frames, the TX buffer full first and the request inside a frame,
+the sensor-port accepts up to 414 core cycles after the request (not measured by a test of
+this tree). With a running schedule the selector, MAC merge, framer and statistics unit
+gate between entries
 (idle-to-gated worst 57 at 56), every gate-state change comes 4 core cycles after its
 entry's start with gating off and on, and the selector is clocked 5 or more cycles before
 each entry start after a gated time (`make test-top_gw25_tas_gate test-top_sp10_tas_gate`).
@@ -424,8 +429,7 @@ smaller of the two periods: core 177.6 ps (a reset synchronizer path; register t
 1082.5 ps, RX PMA 2273.5 ps, RX PCS 1121.1 ps, host 1440.0 ps; worst clock-gate enable
 slack 808.1 ps; no unconstrained endpoint, 557 crossing endpoints all bounded. The unit figures of this
 tree's fixes are on the unit pages (`make synth-unit-txsel`, `make synth-unit-tsu`).
-Gateway (`make synth-gateway`, not run with the gating or the new crossing bounds; the
-tree before this one's changes): 254,129 cells, worst setup slack core 286.5 ps.
+The gateway (`make synth-gateway`) was not synthesized on this tree.
 
 Layout (`make pnr PNR_UNIT=<unit>`: the stock OpenROAD flow on one sensor-port unit with
 its unit SDC, 40 % utilization unless the unit sets its own; `syn/pnr_check.sh` fails on
@@ -455,9 +459,11 @@ Failing tests (listed in `dv/tests/known_failures.txt`, each with its reason the
   outruns the line, the 64 KB TX buffer fills, and the host's frame in progress at the
   request waits for cells that only frames sent on the line free; with the close step that
   clocks the RX units before the accept, the accept comes up to 334 core cycles after the
-  request (`make test-top_gw10_pwr_quiesce_traffic`) against the one maximum frame time
-  plus 100 (293) that the test applies at 10G too. Nothing lost. The specification's
-  target is for the gateway at 25G, where it is met (below).
+  request in `make test-top_gw10_pwr_quiesce_traffic` and up to 455 with back-to-back
+  1514-octet frames, the TX buffer full first and the request inside a frame (not measured
+  by a test of this tree), against the one maximum frame time plus 100 (293) that the test
+  applies at 10G too. Nothing lost. The specification's target is for the gateway at 25G,
+  where it is met (below).
 - Selector, against the IEEE 802.1Q rules the new tests check: shapers under a running
   schedule get less than operIdleSlope (-0.53 % for one of four classes, -2.6 % for one
   shaper with 1522-octet frames; `txsel_cbs_tc_sched`, `txsel_cbs_tc1_sched`,
@@ -555,8 +561,11 @@ Known weaknesses of what is built:
   cycles while the merge is gated may go unseen (no verification restart); the
   verification restart on a link flap is not seen at the top level (`top_*_mm_link_flap`,
   failing). After a preemptable frame the RX MAC needs 5 octets of gap before the next /S/.
-  addFragSize 3 gives an express start above 40 cycles (41 in a sweep); the express-start
-  test runs addFragSize 0.
+  The 40-cycle express start holds for addFragSize 0 (`top_gw25_express_start`) and for 1
+  and 2 (not measured by a test of this tree); with addFragSize 3 an express frame that arrives
+  just after a START began waits for that non-final fragment of at least 256 octets with
+  its mCRC (32 core cycles at 25G, IEEE 802.3 Clause 99) and starts up to 44.5 core cycles
+  after its class became eligible (not measured by a test of this tree).
 - Flow control: changing `FC_CTRL.TX_MODE` while a class is in XOFF is not guarded; the
   guard band's PAUSE/PFC term has no unit test of its own; the MAC control decode samples
   the FCS-strip setting at each frame's start.
@@ -663,7 +672,7 @@ Known weaknesses of what is built:
   the two test inputs as ports; `make pnr PNR_UNIT=rxra` with the gating and the new layout
   checks fails on a -0.6 ps hold path at the fast corner (a register-file macro's write
   data from a gated flop; the crossing hold false paths came after that run, which was not
-  repeated); `make synth-gateway` was not run with the gating.
+  repeated); `make synth-gateway` was not run on this tree.
 - Code: the RX MAC has two unit bench tops (`tb_rxmac`, `tb_rxmac_mpkt`) instantiating the
   same unit with different interfaces; the unit bench tops repeat their test-selection and
   watchdog boilerplate; the ASAP7 `vg_ram_1p` and `vg_ram_2c` wrappers share their
