@@ -135,8 +135,12 @@ reads it as the block's SDC, or takes its clock definitions and exceptions into 
   physically exclusive. The multiplexer's gate instances (``u_clk_mux_rxpcs``, cells
   ``u_gate0/u_icg`` and ``u_gate1/u_icg``) must keep their names.
 * Uncertainty 50 ps for setup on the core and PMA clocks, 80 ps on the host clock, 20 ps
-  for hold; inputs driven by a BUFx2 and outputs loaded with 3.898 fF; half of each
-  period outside the block on every port.
+  for hold; inputs driven by a BUFx2 and outputs loaded with 3.898 fF. Every port but the
+  clocks has an input or output delay of at most half of its clock's period outside the
+  block (``-max``) and at least 0 (``-min``: a flop at the port), so its hold check counts
+  the block's clock insertion delay; an SoC flow that knows its own figures replaces both.
+  The reset inputs, ``ptp_capture_i`` and the test inputs have 0. ``syn/sta.tcl`` and the
+  layout check list every port without a delay and fail on it.
 * The clocks are not declared asynchronous. Each crossing path is bounded instead by a
   data-path-only maximum delay (``set_max_delay -ignore_clock_latency``; this OpenSTA has
   no ``set_bus_skew``) of the smaller of the two clock periods, by ``syn/vg_common.sdc``
@@ -157,9 +161,12 @@ reads it as the block's SDC, or takes its clock definitions and exceptions into 
   non-functional pairings (TX PMA data into the RX PCS on its normal branch, RX PMA data
   on its loopback branch) are false paths; the reset inputs are false paths (each is
   synchronized by a ``vg_rst_sync``; recovery and removal of the synchronized resets are
-  checked after layout, below); ``dft_test_en_i`` and ``scan_en_i`` are set to 0 by case
-  analysis (mission mode), which also removes the clock-gating checks of the
-  multiplexer's test inputs.
+  checked after layout, below); the path from the loopback hold flop (core clock) through
+  the receive-path reset request to the reset pins of the RX PCS reset synchronizer
+  ``u_rst_sync_rxpcs`` is a false path (the synchronizer makes its release safe, and the
+  two clocks have no phase relation for a recovery or removal check);
+  ``dft_test_en_i`` and ``scan_en_i`` are set to 0 by case analysis (mission mode), which
+  also removes the clock-gating checks of the multiplexer's test inputs.
 * Clock gates inserted by synthesis: besides the unit gates, the synthesis flow clocks
   every bank of at least four flip-flops that share a clock and a load enable through an
   ``ICGx1_ASAP7_75t_R`` (architecture, "Clock gate cell"). The gated clocks need no
@@ -171,8 +178,8 @@ reads it as the block's SDC, or takes its clock definitions and exceptions into 
   unit with ``PNR_UNIT``): ``syn/pnr_check.sh`` fails on a router DRC violation, a
   negative setup or hold slack at the slow or fast corner, and, from the checks that
   ``syn/pnr_signoff.tcl`` runs on the routed design with its extracted parasitics, on a
-  negative recovery or removal slack at a reset pin or a violated crossing bound at
-  either corner.
+  negative recovery or removal slack at a reset pin, a violated crossing bound at either
+  corner, or a port without an input or output delay.
 * ``make synth-sensor-port`` with these constraints and the register-bank clock gates
   (Yosys onto ASAP7, OpenSTA at the slow corner, before placement, ideal clocks, reset
   nets not buffered): 130,893 cells (34,800 um2 in the cell report, macros included),
@@ -184,12 +191,14 @@ reads it as the block's SDC, or takes its clock definitions and exceptions into 
   endpoints, each under its bound. The same tree without the flow's gates: 165,983 cells
   (37,900 um2), the same flip-flops. The gateway (``make synth-gateway``) was not
   synthesized on this tree.
-* ``make pnr PNR_UNIT=rxra`` (the rate adapter laid out from this flow's netlist, with its
-  8 clock gates): 2,819 cells, 425.5 um2, router DRC 0, setup WNS +1410.2 ps, 12 crossing
-  paths under their bounds after routing (worst +2271.5 ps at the slow corner), no
-  recovery or removal path (the unit's resets are ports, false paths); hold WNS -0.6 ps
-  at the fast corner (register-file macro write data ``wdata_in[42]`` from a gated flop),
-  so the check fails. No other unit and not the whole block was laid out with the gates.
+* ``make pnr`` with ``PNR_UNIT=pcs_tx``, ``pcs_rx`` and ``rxra`` and the unit constraints
+  of this tree stops in clock tree synthesis: the hold paths from the input ports (minimum
+  delay 0) to the first flops miss hold by the clock insertion delay (-178.5, -265.8 and
+  -205.1 ps), and the flow's hold repair reaches its buffer limit at -13.8, -106.6 and
+  -147.4 ps (README, "Measured results"). An SoC flow
+  whose flops drive the block through the same clock tree gives a minimum input delay that
+  includes their clock latency. No other unit and not the whole block was laid out with
+  these constraints.
 
 Resets
 ======

@@ -2,7 +2,8 @@
 # Checks one layout of the OpenROAD flow: the detailed router left no DRC violation, the
 # finished design has no setup or hold violation at any corner (CORNERS WC and BC), and
 # the sign-off checks of syn/pnr_signoff.tcl (run in the flow's final report) found, at
-# every corner, no negative recovery or removal slack and no violated crossing bound.
+# every corner, no negative recovery or removal slack and no violated crossing bound, and
+# that every port has an input or output delay (clock ports excepted).
 # Reads the flow's metrics files and the sign-off report; a missing file, metric, corner
 # or field fails the check.
 # Usage: pnr_check.sh NAME LOG_DIR REPORT_DIR
@@ -32,12 +33,22 @@ print(f"pnr {name}: {m[keys[5]]} cells, {m[keys[6]]:.1f} um2, route DRC {m[keys[
 # crossing_violations V primary_clocks P", one line per corner; "none" where no path exists.
 fields = ["recovery_ws", "removal_ws", "crossings", "crossing_ws", "crossing_violations",
           "primary_clocks"]
+# "ports without_delay B": port bits without an input or output delay.
 corners = {}
+port_bits = None
 for line in open(signoff):
     tok = line.split()
+    if len(tok) == 3 and tok[:2] == ["ports", "without_delay"]:
+        port_bits = int(tok[2])
+        continue
     if len(tok) != 14 or tok[0] != "corner" or tok[2::2] != fields:
         sys.exit(f"pnr {name}: unparsed sign-off line: {line.strip()}")
     corners[tok[1]] = dict(zip(fields, tok[3::2]))
+if port_bits is None:
+    sys.exit(f"pnr {name}: sign-off report has no ports line")
+print(f"pnr {name}: {port_bits} port bits without an input or output delay"
+      + (" (listed in the final report's log)" if port_bits else ""))
+ok = ok and port_bits == 0
 for c in ("WC", "BC"):
     if c not in corners:
         sys.exit(f"pnr {name}: sign-off report has no corner {c}")

@@ -2,11 +2,16 @@
 # (POST_FINAL_REPORT_TCL, set in syn/config_sensor_port.mk) with its extracted parasitics
 # and corners. Writes vg_signoff.txt in the flow's report folder, one line per corner:
 #   corner C recovery_ws R removal_ws M crossings N crossing_ws W crossing_violations V
+# and one line for the constraints of the ports (syn/vg_port_check.tcl, each port listed
+# in the log):
+#   ports without_delay B
 # R and M are the worst recovery and removal slacks (ps) at the asynchronous reset pins;
 # N counts the crossing paths (start and end in different clocks) under a maximum-delay
 # bound, W is their worst slack and V the number of them with a negative slack.
+# B counts the port bits without an input or output delay.
 # syn/pnr_check.sh reads the file and fails on a negative R, M or W, on a missing corner,
-# and on a design with two or more primary clocks whose crossing bounds were lost (N = 0).
+# on a design with two or more primary clocks whose crossing bounds were lost (N = 0), and
+# on a port without a delay (B > 0) or a missing ports line.
 set sta_recovery_removal_checks_enabled 1
 set out [open $::env(REPORTS_DIR)/vg_signoff.txt w]
 
@@ -72,6 +77,8 @@ foreach cname $corner_names {
   puts $out "corner $cname recovery_ws $rec removal_ws $rem crossings $n crossing_ws $ws\
     crossing_violations $viol primary_clocks $primary"
 }
+source [file join $::env(VG_SDC_DIR) vg_port_check.tcl]
+puts $out "ports without_delay [vg_port_check]"
 close $out
 report_checks -path_delay max -to $async_pins -format end \
   > $::env(REPORTS_DIR)/vg_recovery.rpt

@@ -4,9 +4,10 @@
 # Prints two lines per capturing clock: the worst setup path ending at its registers or
 # output ports ("all"), and the worst register-to-register one ("reg"), each with slack
 # (ps), logic levels (cells between start and end point) and start and end points. Then
-# the count of unconstrained endpoints and of clock-domain crossing paths that no
-# maximum-delay bound covers (each listed). Exits with 1 on a negative setup slack, an
-# unconstrained endpoint or an uncovered crossing.
+# the count of unconstrained endpoints, of ports without an input or output delay
+# (syn/vg_port_check.tcl) and of clock-domain crossing paths that no maximum-delay bound
+# covers (each listed). Exits with 1 on a negative setup slack, an unconstrained endpoint,
+# a port without a delay or an uncovered crossing.
 # Before placement only data pins are timed: the reset nets are not buffered yet, so
 # recovery and removal are checked after layout (syn/pnr_signoff.tcl, syn/pnr_check.sh).
 # 1212: Liberty notes; 1010: no common period between two clocks (every crossing between
@@ -19,12 +20,14 @@ read_verilog $::env(VG_NETLIST)
 link_design $::env(VG_TOP)
 read_sdc $::env(VG_SDC)
 set sta_recovery_removal_checks_enabled 0
-# Unclocked registers, ports without a delay, loops: listed here and in the report.
+# Unclocked registers, unconstrained endpoints, loops: listed here and in the report.
 with_output_to_variable setup_msgs {
-  check_setup -verbose -unconstrained_endpoints -no_clock -no_input_delay -loops \
-    -generated_clocks
+  check_setup -verbose -unconstrained_endpoints -no_clock -loops -generated_clocks
 }
 puts -nonewline $setup_msgs
+# Ports without an input or output delay: listed, and counted below.
+source [file join $::env(VG_SDC_DIR) vg_port_check.tcl]
+set port_bits [vg_port_check]
 
 report_checks -path_delay max -group_path_count 5 -fields {fanout slew cap} -digits 1 \
   > $::env(VG_REPORT)
@@ -97,7 +100,8 @@ foreach line [split $setup_msgs "\n"] {
   }
 }
 puts "$::env(VG_UNIT) unconstrained endpoints: $unconstrained, other setup issues: $setup_issues"
-incr failures [expr {$unconstrained + $setup_issues}]
+puts "$::env(VG_UNIT) port bits without an input or output delay: $port_bits"
+incr failures [expr {$unconstrained + $setup_issues + $port_bits}]
 
 # Crossings: every path from one clock to another must be under a maximum-delay bound,
 # except between the synchronous pairs the constraints list in vg_sync_clocks.
@@ -129,6 +133,6 @@ puts "$::env(VG_UNIT) crossing endpoints: $crossings, without a bound: $uncovere
 incr failures $uncovered
 
 if {$failures > 0} {
-  puts "Error: $failures timing failures (negative slack, unconstrained, uncovered)"
+  puts "Error: $failures timing failures (negative slack, unconstrained, port delay, uncovered)"
   exit 1
 }

@@ -37,7 +37,7 @@ SYN_ICG_MIN ?= 4
 SYN_CFG    ?= gateway
 SYN_INC     = -I rtl/include -I rtl/include/cfg_$(SYN_CFG)
 
-SYN_UNITS ?= pcs_tx pcs_rx rxra rxmac txq buf txsel txmm txfr rxcb stat pwr_apb pwr_regs
+SYN_UNITS ?= pcs_tx pcs_rx rxra rxmac txq buf txsel txmm txfr rxcb tsu stat pwr_apb pwr_regs
 # Per unit: top module, file list, fastest clock period (ps) for timing-driven mapping.
 syn_top_pcs_tx   := vg_pcs_tx_top
 syn_top_pcs_rx   := vg_pcs_rx_top
@@ -49,6 +49,7 @@ syn_top_txsel    := vg_txsel_top
 syn_top_txmm     := vg_txmm_top
 syn_top_txfr     := vg_txfr_top
 syn_top_rxcb     := vg_rxcb_top
+syn_top_tsu      := vg_tsu_top
 syn_top_stat     := vg_stat_top
 syn_top_pwr_apb  := vg_pwr_apb
 syn_top_pwr_regs := vg_pwr_regs

@@ -48,17 +48,24 @@ set_clock_uncertainty -setup 80 [get_clocks clk_host]
 set_clock_uncertainty -hold  20 [all_clocks]
 
 # Ports: driven by a BUFx2, loaded by four BUFx2 inputs; the logic outside the block takes
-# half of the period on each side.
+# at most half of the period on each side (-max) and at least nothing (-min 0: a flop at
+# the port with no logic before or after it), so that the ports' hold checks count the
+# block's own clock insertion delay. Every port has both delays (syn/vg_port_check.tcl).
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load 3.898 [all_outputs]
-set_input_delay  [expr {0.5 * $host_period}] -clock clk_host \
-  [get_ports {s_axis_tx_*_i m_axis_rx_tready_i m_axis_ts_tready_i apb_*_i pwr_*_i}]
-set_input_delay  [expr {0.5 * $pma_period}] -clock clk_rxpma \
-  [get_ports {rx_pma_data_i rx_pma_signal_ok_i}]
-set_output_delay [expr {0.5 * $host_period}] -clock clk_host \
-  [get_ports {s_axis_tx_*_o m_axis_rx_*_o m_axis_ts_*_o apb_*_o irq_o pwr_*_o}]
-set_output_delay [expr {0.5 * $pma_period}] -clock clk_txpma [get_ports tx_pma_data_o]
-set_output_delay [expr {0.5 * $core_period}] -clock clk_core [get_ports ptp_pps_o]
+set host_in   [get_ports {s_axis_tx_*_i m_axis_rx_tready_i m_axis_ts_tready_i apb_*_i pwr_*_i}]
+set rxpma_in  [get_ports {rx_pma_data_i rx_pma_signal_ok_i}]
+set host_out  [get_ports {s_axis_tx_*_o m_axis_rx_*_o m_axis_ts_*_o apb_*_o irq_o pwr_*_o}]
+set_input_delay  -max [expr {0.5 * $host_period}] -clock clk_host $host_in
+set_input_delay  -min 0 -clock clk_host $host_in
+set_input_delay  -max [expr {0.5 * $pma_period}] -clock clk_rxpma $rxpma_in
+set_input_delay  -min 0 -clock clk_rxpma $rxpma_in
+set_output_delay -max [expr {0.5 * $host_period}] -clock clk_host $host_out
+set_output_delay -min 0 -clock clk_host $host_out
+set_output_delay -max [expr {0.5 * $pma_period}] -clock clk_txpma [get_ports tx_pma_data_o]
+set_output_delay -min 0 -clock clk_txpma [get_ports tx_pma_data_o]
+set_output_delay -max [expr {0.5 * $core_period}] -clock clk_core [get_ports ptp_pps_o]
+set_output_delay -min 0 -clock clk_core [get_ports ptp_pps_o]
 
 # Test inputs dft_test_en_i and scan_en_i: static, 0 in mission mode, the mode these
 # constraints time (syn/vg_common.sdc, vg_dft_mission, at the end). They reach the clock
@@ -75,10 +82,28 @@ set_input_delay 0 -clock clk_core  [get_ports rst_core_ni]
 set_input_delay 0 -clock clk_txpma [get_ports rst_txpma_ni]
 set_input_delay 0 -clock clk_rxpma [get_ports rst_rxpma_ni]
 set_false_path -from [get_ports {rst_*_ni}]
+# The RX PCS reset synchronizer u_rst_sync_rxpcs (RX PCS clock) takes at its asynchronous
+# reset pins the receive-path request with the loopback hold of vg_pwr_lpbk, a core-clock
+# flop output: a path from the core clock to the reset pins of an RX PCS flop, which
+# recovery and removal would time against a clock of another period with no phase
+# relation. The synchronizer makes the release safe whatever its timing (the hold flop is
+# free of glitches, assertion acts at once, the release passes its two flops), so the path
+# is false. Its only core-clock start point is that flop: every other term is a reset input.
+set rxpcs_rst_pins {}
+foreach p [all_registers -async_pins] {
+  if {[string match {*u_rst_sync_rxpcs[./]*} [get_full_name $p]]} {
+    lappend rxpcs_rst_pins $p
+  }
+}
+if {[llength $rxpcs_rst_pins] == 0} {
+  error "vg_mac_top.sdc: no reset pin of u_rst_sync_rxpcs found"
+}
+set_false_path -from [get_clocks clk_core] -to $rxpcs_rst_pins
 
 # The capture strobe is asynchronous; its one load is the first flop of its vg_sync_bit in
-# the time-stamp unit (vg_tsu_cap, core domain). With an input delay of 0 the path to that
-# flop is timed as one core period, the bound every synchronizer input gets.
+# the time-stamp unit (vg_tsu_cap, core domain). With an input delay of 0 (minimum and
+# maximum) the path to that flop is timed as one core period, the bound every synchronizer
+# input gets.
 set_input_delay 0 -clock clk_core [get_ports ptp_capture_i]
 
 # ---- clock-domain crossings through the common cells, and the test inputs ----

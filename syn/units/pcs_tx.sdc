@@ -1,7 +1,10 @@
 # Unit timing constraints of vg_pcs_tx_top at 25G on ASAP7 (units: picoseconds).
-# Ports face the neighbouring units inside vg_mac_top: 30% of the period is left to the
-# driver or receiver outside, and ports are driven by BUFx2 and loaded by four of its
-# inputs. Resets are synchronized in vg_mac_top and released while the clocks run.
+# Ports face the neighbouring units inside vg_mac_top: the driver or receiver outside takes
+# at most 30% of the period (-max) and at least nothing (-min 0: a flop at the port), so
+# that the ports' hold checks count the unit's clock insertion delay; ports are driven by
+# BUFx2 and loaded by four of its inputs. Every port has both delays (syn/vg_port_check.tcl
+# fails on one without). Resets are synchronized in vg_mac_top and released while the
+# clocks run.
 # The core and TX PMA domains meet only in the asynchronous block FIFO and the gearbox
 # phase synchronizer:
 # each crossing path is bounded by the per-cell constraints, as at the top level.
@@ -14,10 +17,14 @@ set vg_cdc_period [dict create clk_core $core_period clk_txpma $pma_period]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load 3.898 [all_outputs]
-set_input_delay  [expr {0.3 * $core_period}] -clock clk_core \
-  [get_ports {xgmii_txd_i xgmii_txc_i cfg_*_i}]
-set_output_delay [expr {0.3 * $core_period}] -clock clk_core [get_ports {sts_*_o evt_*_o}]
-set_output_delay [expr {0.3 * $pma_period}] -clock clk_txpma [get_ports tx_pma_data_o]
+set core_in  [get_ports {xgmii_txd_i xgmii_txc_i cfg_*_i}]
+set core_out [get_ports {sts_*_o evt_*_o}]
+set_input_delay  -max [expr {0.3 * $core_period}] -clock clk_core $core_in
+set_input_delay  -min 0 -clock clk_core $core_in
+set_output_delay -max [expr {0.3 * $core_period}] -clock clk_core $core_out
+set_output_delay -min 0 -clock clk_core $core_out
+set_output_delay -max [expr {0.3 * $pma_period}] -clock clk_txpma [get_ports tx_pma_data_o]
+set_output_delay -min 0 -clock clk_txpma [get_ports tx_pma_data_o]
 set_input_delay  0 -clock clk_core [get_ports rst_core_ni]
 set_input_delay  0 -clock clk_txpma [get_ports rst_txpma_ni]
 set_false_path -from [get_ports {rst_*ni}]

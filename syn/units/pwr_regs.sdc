@@ -1,7 +1,10 @@
 # Unit timing constraints of vg_pwr_regs at 25G on ASAP7 (units: picoseconds).
-# Ports face the neighbouring units inside vg_mac_top: 30% of the period is left to the
-# driver or receiver outside, and ports are driven by BUFx2 and loaded by four of its
-# inputs. Resets are synchronized in vg_mac_top and released while the clocks run.
+# Ports face the neighbouring units inside vg_mac_top: the driver or receiver outside takes
+# at most 30% of the period (-max) and at least nothing (-min 0: a flop at the port), so
+# that the ports' hold checks count the unit's clock insertion delay; ports are driven by
+# BUFx2 and loaded by four of its inputs. Every port has both delays (syn/vg_port_check.tcl
+# fails on one without). Resets are synchronized in vg_mac_top and released while the
+# clocks run.
 # RX PCS configuration and status cross through vg_sync_bus:
 # each crossing path is bounded by the per-cell constraints, as at the top level.
 set core_period  2560
@@ -13,10 +16,27 @@ set vg_cdc_period [dict create clk_core $core_period clk_rxpcs $rxpcs_period]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load 3.898 [all_outputs]
-set_input_delay  [expr {0.3 * $core_period}] -clock clk_core [all_inputs -no_clocks]
-set_output_delay [expr {0.3 * $core_period}] -clock clk_core [all_outputs]
-set_input_delay  [expr {0.3 * $rxpcs_period}] -clock clk_rxpcs [get_ports {rxpcs_*_i}]
-set_output_delay [expr {0.3 * $rxpcs_period}] -clock clk_rxpcs [get_ports {rxpcs_*_o}]
+# The RX PCS ports are rxpcs_*; every other port but the clocks is in the core domain.
+set core_in  {}
+set core_out {}
+foreach p [all_inputs -no_clocks] {
+  if {![string match rxpcs_* [get_full_name $p]] && [get_full_name $p] ne "rst_rxpcs_ni"} {
+    lappend core_in $p
+  }
+}
+foreach p [all_outputs] {
+  if {![string match rxpcs_* [get_full_name $p]]} {
+    lappend core_out $p
+  }
+}
+set_input_delay  -max [expr {0.3 * $core_period}] -clock clk_core $core_in
+set_input_delay  -min 0 -clock clk_core $core_in
+set_output_delay -max [expr {0.3 * $core_period}] -clock clk_core $core_out
+set_output_delay -min 0 -clock clk_core $core_out
+set_input_delay  -max [expr {0.3 * $rxpcs_period}] -clock clk_rxpcs [get_ports {rxpcs_*_i}]
+set_input_delay  -min 0 -clock clk_rxpcs [get_ports {rxpcs_*_i}]
+set_output_delay -max [expr {0.3 * $rxpcs_period}] -clock clk_rxpcs [get_ports {rxpcs_*_o}]
+set_output_delay -min 0 -clock clk_rxpcs [get_ports {rxpcs_*_o}]
 set_input_delay  0 -clock clk_rxpcs [get_ports rst_rxpcs_ni]
 set_false_path -from [get_ports {rst_*ni}]
 # Per-cell crossing bounds and the test inputs held at mission mode (syn/vg_common.sdc).

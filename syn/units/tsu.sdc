@@ -1,7 +1,10 @@
 # Unit timing constraints of vg_tsu_top at 25G on ASAP7 (units: picoseconds).
-# Ports face the neighbouring units inside vg_mac_top: 30% of the period is left to the
-# driver or receiver outside, and ports are driven by BUFx2 and loaded by four of its
-# inputs. Resets are synchronized in vg_mac_top and released while the clocks run.
+# Ports face the neighbouring units inside vg_mac_top: the driver or receiver outside takes
+# at most 30% of the period (-max) and at least nothing (-min 0: a flop at the port), so
+# that the ports' hold checks count the unit's clock insertion delay; ports are driven by
+# BUFx2 and loaded by four of its inputs. Every port has both delays (syn/vg_port_check.tcl
+# fails on one without). Resets are synchronized in vg_mac_top and released while the
+# clocks run.
 # The core and host domains meet only in the asynchronous FIFO:
 # each crossing path is bounded by the per-cell constraints, as at the top level.
 # ptp_capture_i is asynchronous: it ends at the first flop of its synchronizer only.
@@ -14,25 +17,29 @@ set vg_cdc_period [dict create clk_host $host_period clk_core $core_period]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load 3.898 [all_outputs]
-set_input_delay  [expr {0.3 * $core_period}] -clock clk_core \
-  [get_ports {cfg_*_i set_*i adj_*i cap_pop_i evt_sfd_i sfd_*_i}]
-set_output_delay [expr {0.3 * $core_period}] -clock clk_core \
-  [get_ports {ptp_sec_o ptp_ns_o ptp_step_o ptp_pps_o cap_*_o sts_*_o evt_*_o}]
-set_input_delay  [expr {0.3 * $host_period}] -clock clk_host [get_ports {m_axis_*_i}]
-set_output_delay [expr {0.3 * $host_period}] -clock clk_host [get_ports {m_axis_*_o}]
+# The completion stream m_axis_ts_* is in the host domain; every other port but the clocks,
+# the resets and ptp_capture_i is in the core domain.
+set core_in  [get_ports {cfg_*_i set_*i adj_*i cap_pop_i evt_sfd_i sfd_*_i tx_delay_*i \
+  evt_ts_err_i ts_err_*_i evt_rx_sfd_i rx_sfd_*_i evt_sof_i sof_off4_i evt_tx_end_i \
+  tx_end_*_i}]
+set core_out [get_ports {ptp_sec_o ptp_ns_o ptp_step_o ptp_pps_o cap_*_o sts_*_o evt_*_o \
+  ptp_cyc_gray_o rx_ts_*_o tx_time_*_o}]
+set host_in  [get_ports {m_axis_*_i}]
+set host_out [get_ports {m_axis_*_o}]
+set_input_delay  -max [expr {0.3 * $core_period}] -clock clk_core $core_in
+set_input_delay  -min 0 -clock clk_core $core_in
+set_output_delay -max [expr {0.3 * $core_period}] -clock clk_core $core_out
+set_output_delay -min 0 -clock clk_core $core_out
+set_input_delay  -max [expr {0.3 * $host_period}] -clock clk_host $host_in
+set_input_delay  -min 0 -clock clk_host $host_in
+set_output_delay -max [expr {0.3 * $host_period}] -clock clk_host $host_out
+set_output_delay -min 0 -clock clk_host $host_out
 set_input_delay  0 -clock clk_host [get_ports rst_host_ni]
 set_input_delay  0 -clock clk_core [get_ports rst_core_ni]
 set_false_path -from [get_ports {rst_*ni}]
-set_false_path -from [get_ports ptp_capture_i]
-# Ports of the TX delay, the error completions, the RX timestamps and the one-step early
-# start-of-frame event and egress time: core neighbours, like the ports above.
-set_input_delay  [expr {0.3 * $core_period}] -clock clk_core \
-  [get_ports {tx_delay_*i evt_ts_err_i ts_err_*_i evt_rx_sfd_i rx_sfd_*_i evt_sof_i sof_off4_i}]
-# The framer's end events: core neighbours too.
-set_input_delay  [expr {0.3 * $core_period}] -clock clk_core \
-  [get_ports {evt_tx_end_i tx_end_*_i}]
-set_output_delay [expr {0.3 * $core_period}] -clock clk_core \
-  [get_ports {ptp_cyc_gray_o rx_ts_*_o tx_time_*_o}]
+# ptp_capture_i: as in vg_mac_top, an input delay of 0 on the core clock times its path to
+# the first flop of its synchronizer as one core period.
+set_input_delay  0 -clock clk_core [get_ports ptp_capture_i]
 # Per-cell crossing bounds and the test inputs held at mission mode (syn/vg_common.sdc).
 source [file join $::env(VG_SDC_DIR) vg_common.sdc]
 vg_dft_mission clk_host

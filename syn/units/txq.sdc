@@ -1,7 +1,10 @@
 # Unit timing constraints of vg_txq_top at 25G on ASAP7 (units: picoseconds).
-# Ports face the neighbouring units inside vg_mac_top: 30% of the period is left to the
-# driver or receiver outside, and ports are driven by BUFx2 and loaded by four of its
-# inputs. Resets are synchronized in vg_mac_top and released while the clocks run.
+# Ports face the neighbouring units inside vg_mac_top: the driver or receiver outside takes
+# at most 30% of the period (-max) and at least nothing (-min 0: a flop at the port), so
+# that the ports' hold checks count the unit's clock insertion delay; ports are driven by
+# BUFx2 and loaded by four of its inputs. Every port has both delays (syn/vg_port_check.tcl
+# fails on one without). Resets are synchronized in vg_mac_top and released while the
+# clocks run.
 # The host and core domains meet only in the asynchronous FIFO:
 # each crossing path is bounded by the per-cell constraints, as at the top level.
 set host_period 4000
@@ -13,12 +16,21 @@ set vg_cdc_period [dict create clk_host $host_period clk_core $core_period]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load 3.898 [all_outputs]
-set_input_delay  [expr {0.3 * $host_period}] -clock clk_host [get_ports {s_axis_*_i}]
-set_output_delay [expr {0.3 * $host_period}] -clock clk_host [get_ports {s_axis_*_o}]
-set_input_delay  [expr {0.3 * $core_period}] -clock clk_core \
-  [get_ports {cfg_*_i deq_*_i tx_*_i}]
-set_output_delay [expr {0.3 * $core_period}] -clock clk_core \
-  [get_ports {q_*_o deq_*_o tx_*_o sts_*_o cnt_*_o evt_*_o}]
+# sts_host_busy_o is a host-domain flop output; the other status ports are core domain.
+# qsc_stop_i (core) enters a synchronizer into the host domain, a bounded crossing.
+set host_in  [get_ports {s_axis_*_i}]
+set host_out [get_ports {s_axis_*_o sts_host_busy_o}]
+set core_in  [get_ports {cfg_*_i deq_*_i tx_*_i ts_disc_ready_i qsc_*_i}]
+set core_out [get_ports {q_*_o deq_*_o tx_*_o sts_free_cells_o sts_q_*_o sts_class_room_o \
+  sts_qsc_stopped_o sts_idle_o evt_*_o ts_disc_*_o stat_txq_*_o}]
+set_input_delay  -max [expr {0.3 * $host_period}] -clock clk_host $host_in
+set_input_delay  -min 0 -clock clk_host $host_in
+set_output_delay -max [expr {0.3 * $host_period}] -clock clk_host $host_out
+set_output_delay -min 0 -clock clk_host $host_out
+set_input_delay  -max [expr {0.3 * $core_period}] -clock clk_core $core_in
+set_input_delay  -min 0 -clock clk_core $core_in
+set_output_delay -max [expr {0.3 * $core_period}] -clock clk_core $core_out
+set_output_delay -min 0 -clock clk_core $core_out
 set_input_delay  0 -clock clk_host [get_ports rst_host_ni]
 set_input_delay  0 -clock clk_core [get_ports rst_core_ni]
 set_false_path -from [get_ports {rst_*ni}]

@@ -218,8 +218,10 @@ What works, each exercised by the tests named in the test plan:
   crossings synchronously; a stopped RX PMA clock is reported (status bit, interrupt
   cause); the PCS counters clear on a PMA reset or a loopback switch; crossing paths carry
   maximum delays at the smaller of the two clock periods in the top and every unit SDC;
-  synthesis fails on negative setup slack, an unconstrained endpoint, an unbounded crossing
-  or a driver conflict; the synthesis flow (`make synth` and `make pnr` alike) clocks every
+  every port has a maximum and a minimum (0) input or output delay, so port hold checks
+  count the clock insertion delay; synthesis fails on negative setup slack, an
+  unconstrained endpoint, a port without a delay (the layout check too), an unbounded
+  crossing or a driver conflict; the synthesis flow (`make synth` and `make pnr` alike) clocks every
   bank of four or more flops that load on one enable through the platform's integrated
   clock gate, checked equivalent on the TX MAC merge (`make equiv-icg`); the clock gate
   cell has a scan enable beside the static test mode, and in test mode the reset
@@ -433,8 +435,23 @@ The gateway (`make synth-gateway`) was not synthesized on this tree.
 
 Layout (`make pnr PNR_UNIT=<unit>`: the stock OpenROAD flow on one sensor-port unit with
 its unit SDC, 40 % utilization unless the unit sets its own; `syn/pnr_check.sh` fails on
-a router DRC violation or a
-negative setup or hold slack at the slow (WC) or fast (BC) corner):
+a router DRC violation, a negative setup or hold slack at the slow (WC) or fast (BC)
+corner, a negative recovery or removal slack, a violated crossing bound or a port without
+a delay). With this tree's unit constraints (every port's minimum delay 0):
+
+| unit | cells after placement | router DRC | setup WNS (WC, placed) | hold WNS after clock tree synthesis | result |
+|---|---|---|---|---|---|
+| PCS transmit (`pcs_tx`) | 4,112 | not reached | 1073.3 ps | -178.5 ps, -13.8 ps after 863 hold buffers | fail |
+| PCS receive (`pcs_rx`) | 4,559 | not reached | 1347.0 ps | -265.8 ps, -106.6 ps after 953 hold buffers | fail |
+| rate adapter (`rxra`) | 2,572 | not reached | 1579.6 ps | -205.1 ps, -147.4 ps after 543 hold buffers | fail |
+
+Each stops in clock tree synthesis: the hold paths from the input ports (minimum delay 0)
+to the first flops (`u_enc` stage 1 in the PCS transmit, the gearbox window in the PCS
+receive, the FIFO write stage in the rate adapter) miss hold by the clock insertion delay, and the flow's hold repair reaches its
+buffer limit (about 20 % of the design's cells) before it closes them. The other units
+were not laid out with this tree's constraints. With the earlier constraints (each port's
+minimum delay equal to its maximum, no delay on some ports of the queue manager and the
+APB bridge) these passed:
 
 | unit | cells after layout | router DRC | setup WNS (WC) | hold WNS | result |
 |---|---|---|---|---|---|
@@ -447,9 +464,8 @@ negative setup or hold slack at the slow (WC) or fast (BC) corner):
 | APB bridge (`pwr_apb`) | 1,844 | 0 | 1515.4 ps | 28.5 ps | pass |
 | RX MAC (`rxmac`) | 14,596 | 0 | 670.3 ps | 34.9 ps | pass |
 
-The other units were not laid out (see Known issues); the synthesis figures above are
-therefore not sign-off figures, and the per-unit `make synth-units` figures on the unit
-pages were measured unit by unit during development.
+The synthesis figures above are therefore not sign-off figures, and the per-unit `make
+synth-units` figures on the unit pages were measured unit by unit during development.
 
 ## Known issues
 
@@ -669,10 +685,12 @@ Known weaknesses of what is built:
   ends in `$fatal` writes no coverage data.
 - Synthesis and layout: the flow's register-bank clock gating is checked equivalent on the
   TX MAC merge only, before cell mapping (`make equiv-icg`); a unit synthesized alone gains
-  the two test inputs as ports; `make pnr PNR_UNIT=rxra` with the gating and the new layout
-  checks fails on a -0.6 ps hold path at the fast corner (a register-file macro's write
-  data from a gated flop; the crossing hold false paths came after that run, which was not
-  repeated); `make synth-gateway` was not run on this tree.
+  the two test inputs as ports; with a minimum port delay of 0 the unit layouts fail hold
+  at their input ports in clock tree synthesis (`pcs_tx`, `pcs_rx`, `rxra`; see Measured
+  results):
+  the unit constraints take the neighbour's flop as clocked at the ideal clock edge, so
+  every input path must be delayed by the unit's clock insertion delay, more buffers than
+  the flow's hold repair inserts; `make synth-gateway` was not run on this tree.
 - Code: the RX MAC has two unit bench tops (`tb_rxmac`, `tb_rxmac_mpkt`) instantiating the
   same unit with different interfaces; the unit bench tops repeat their test-selection and
   watchdog boilerplate; the ASAP7 `vg_ram_1p` and `vg_ram_2c` wrappers share their
@@ -685,10 +703,8 @@ Known weaknesses of what is built:
   its unit (the release-1.0 sign-off work).
 
 Checks not run: the layout of the whole sensor-port configuration unit by unit (`make
-pnr`): eight units passed it on the tree before this one's changes (the TX queue manager at
-30 % utilization after its global routing overflowed at 40 %), none of them was laid out
-again after the changes of this tree (the rate adapter alone, with the clock gating and the
-new checks: see Known weaknesses), and the selector, the time-stamp unit, the RX classifier
-and buffer and the register file were never laid out (up to an hour per unit); hence no
+pnr`): eight units passed it with earlier constraints, three failed it with this tree's (see
+Measured results), and the selector, the time-stamp unit, the RX classifier and buffer and
+the register file were never laid out (up to an hour per unit); hence no
 gate-level simulation of the netlist, and no power report of the whole block. The CI run
 time on a 2-core machine was not measured.
