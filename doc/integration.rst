@@ -191,11 +191,11 @@ reads it as the block's SDC, or takes its clock definitions and exceptions into 
   endpoints, each under its bound. The same tree without the flow's gates: 165,983 cells
   (37,900 um2), the same flip-flops. The gateway (``make synth-gateway``) was not
   synthesized on this tree.
-* ``make pnr`` with ``PNR_UNIT=pcs_tx``, ``pcs_rx`` and ``rxra`` and the unit constraints
-  of this tree stops in clock tree synthesis: the hold paths from the input ports (minimum
-  delay 0) to the first flops miss hold by the clock insertion delay (-178.5, -265.8 and
-  -205.1 ps), and the flow's hold repair reaches its buffer limit at -13.8, -106.6 and
-  -147.4 ps (README, "Measured results"). An SoC flow
+* ``make pnr`` with ``PNR_UNIT=pcs_tx``, ``pcs_rx``, ``rxra`` and ``tsu`` and the unit
+  constraints of this tree stops in clock tree synthesis: the hold paths from the input
+  ports (minimum delay 0) to the first flops miss hold by the clock insertion delay
+  (-178.5, -265.8, -205.1 and -296.4 ps), and the flow's hold repair reaches its buffer
+  limit at -13.8, -106.6, -147.4 and -126.0 ps (README, "Measured results"). An SoC flow
   whose flops drive the block through the same clock tree gives a minimum input delay that
   includes their clock latency. No other unit and not the whole block was laid out with
   these constraints.

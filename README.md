@@ -444,10 +444,12 @@ a delay). With this tree's unit constraints (every port's minimum delay 0):
 | PCS transmit (`pcs_tx`) | 4,112 | not reached | 1073.3 ps | -178.5 ps, -13.8 ps after 863 hold buffers | fail |
 | PCS receive (`pcs_rx`) | 4,559 | not reached | 1347.0 ps | -265.8 ps, -106.6 ps after 953 hold buffers | fail |
 | rate adapter (`rxra`) | 2,572 | not reached | 1579.6 ps | -205.1 ps, -147.4 ps after 543 hold buffers | fail |
+| time-stamp unit (`tsu`) | 18,947 | not reached | 184.9 ps | -296.4 ps, -126.0 ps after 3,901 hold buffers | fail |
 
 Each stops in clock tree synthesis: the hold paths from the input ports (minimum delay 0)
 to the first flops (`u_enc` stage 1 in the PCS transmit, the gearbox window in the PCS
-receive, the FIFO write stage in the rate adapter) miss hold by the clock insertion delay, and the flow's hold repair reaches its
+receive, the FIFO write stage in the rate adapter, the configuration and event stages of
+the time-stamp unit) miss hold by the clock insertion delay, and the flow's hold repair reaches its
 buffer limit (about 20 % of the design's cells) before it closes them. The other units
 were not laid out with this tree's constraints. With the earlier constraints (each port's
 minimum delay equal to its maximum, no delay on some ports of the queue manager and the
@@ -686,8 +688,8 @@ Known weaknesses of what is built:
 - Synthesis and layout: the flow's register-bank clock gating is checked equivalent on the
   TX MAC merge only, before cell mapping (`make equiv-icg`); a unit synthesized alone gains
   the two test inputs as ports; with a minimum port delay of 0 the unit layouts fail hold
-  at their input ports in clock tree synthesis (`pcs_tx`, `pcs_rx`, `rxra`; see Measured
-  results):
+  at their input ports in clock tree synthesis (`pcs_tx`, `pcs_rx`, `rxra`, `tsu`; see
+  Measured results):
   the unit constraints take the neighbour's flop as clocked at the ideal clock edge, so
   every input path must be delayed by the unit's clock insertion delay, more buffers than
   the flow's hold repair inserts; `make synth-gateway` was not run on this tree.
@@ -703,8 +705,8 @@ Known weaknesses of what is built:
   its unit (the release-1.0 sign-off work).
 
 Checks not run: the layout of the whole sensor-port configuration unit by unit (`make
-pnr`): eight units passed it with earlier constraints, three failed it with this tree's (see
-Measured results), and the selector, the time-stamp unit, the RX classifier and buffer and
-the register file were never laid out (up to an hour per unit); hence no
+pnr`): eight units passed it with earlier constraints, four failed it with this tree's (see
+Measured results), and the selector, the RX classifier and buffer and the register file
+were never laid out (up to an hour per unit); hence no
 gate-level simulation of the netlist, and no power report of the whole block. The CI run
 time on a 2-core machine was not measured.
