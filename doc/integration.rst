@@ -74,7 +74,8 @@ Groups, in the order of the module header:
   shift. Both are tied 0 in functional use, and held at 0 by case analysis in the SDC.
 * Host TX AXI4-Stream ``s_axis_tx_*`` and host RX AXI4-Stream ``m_axis_rx_*`` (host
   domain, ``HOST_DATA_W`` bits); TDEST is the traffic class; TUSER as in the
-  architecture ("Host TX AXI4-Stream rules", "Host RX AXI4-Stream").
+  architecture ("Host TX AXI4-Stream rules"; "Host RX AXI4-Stream" numbers every RX
+  status bit and says which make a frame bad).
   ``s_axis_tx_class_ready_o[NUM_CLASSES-1:0]`` (host domain, through a two-flop
   synchronizer, quasi-static): bit c is high while class c has room in the TX buffer for
   one maximum frame (``TXQ_CLASS_ROOM`` is the same status as a register). A host that
@@ -134,8 +135,12 @@ reads it as the block's SDC, or takes its clock definitions and exceptions into 
   physically exclusive. The multiplexer's gate instances (``u_clk_mux_rxpcs``, cells
   ``u_gate0/u_icg`` and ``u_gate1/u_icg``) must keep their names.
 * Uncertainty 50 ps for setup on the core and PMA clocks, 80 ps on the host clock, 20 ps
-  for hold; inputs driven by a BUFx2 and outputs loaded with 3.898 fF; half of each
-  period outside the block on every port.
+  for hold; inputs driven by a BUFx2 and outputs loaded with 3.898 fF. Every port but the
+  clocks has an input or output delay of at most half of its clock's period outside the
+  block (``-max``) and at least 0 (``-min``: a flop at the port), so its hold check counts
+  the block's clock insertion delay; an SoC flow that knows its own figures replaces both.
+  The reset inputs, ``ptp_capture_i`` and the test inputs have 0. ``syn/sta.tcl`` and the
+  layout check list every port without a delay and fail on it.
 * The clocks are not declared asynchronous. Each crossing path is bounded instead by a
   data-path-only maximum delay (``set_max_delay -ignore_clock_latency``; this OpenSTA has
   no ``set_bus_skew``) of the smaller of the two clock periods, by ``syn/vg_common.sdc``
@@ -156,9 +161,12 @@ reads it as the block's SDC, or takes its clock definitions and exceptions into 
   non-functional pairings (TX PMA data into the RX PCS on its normal branch, RX PMA data
   on its loopback branch) are false paths; the reset inputs are false paths (each is
   synchronized by a ``vg_rst_sync``; recovery and removal of the synchronized resets are
-  checked after layout, below); ``dft_test_en_i`` and ``scan_en_i`` are set to 0 by case
-  analysis (mission mode), which also removes the clock-gating checks of the
-  multiplexer's test inputs.
+  checked after layout, below); the path from the loopback hold flop (core clock) through
+  the receive-path reset request to the reset pins of the RX PCS reset synchronizer
+  ``u_rst_sync_rxpcs`` is a false path (the synchronizer makes its release safe, and the
+  two clocks have no phase relation for a recovery or removal check);
+  ``dft_test_en_i`` and ``scan_en_i`` are set to 0 by case analysis (mission mode), which
+  also removes the clock-gating checks of the multiplexer's test inputs.
 * Clock gates inserted by synthesis: besides the unit gates, the synthesis flow clocks
   every bank of at least four flip-flops that share a clock and a load enable through an
   ``ICGx1_ASAP7_75t_R`` (architecture, "Clock gate cell"). The gated clocks need no
@@ -170,8 +178,8 @@ reads it as the block's SDC, or takes its clock definitions and exceptions into 
   unit with ``PNR_UNIT``): ``syn/pnr_check.sh`` fails on a router DRC violation, a
   negative setup or hold slack at the slow or fast corner, and, from the checks that
   ``syn/pnr_signoff.tcl`` runs on the routed design with its extracted parasitics, on a
-  negative recovery or removal slack at a reset pin or a violated crossing bound at
-  either corner.
+  negative recovery or removal slack at a reset pin, a violated crossing bound at either
+  corner, or a port without an input or output delay.
 * ``make synth-sensor-port`` with these constraints and the register-bank clock gates
   (Yosys onto ASAP7, OpenSTA at the slow corner, before placement, ideal clocks, reset
   nets not buffered): 130,893 cells (34,800 um2 in the cell report, macros included),
@@ -181,16 +189,16 @@ reads it as the block's SDC, or takes its clock definitions and exceptions into 
   PMA 1082.5 ps and RX PCS 1121.1 ps (port paths), RX PMA 2273.5 ps, host 1440.0 ps;
   worst clock-gate enable slack 758.2 ps; no unconstrained endpoint and 557 crossing
   endpoints, each under its bound. The same tree without the flow's gates: 165,983 cells
-  (37,900 um2), the same flip-flops. ``make synth-gateway`` was not run with the gates or
-  with the bounds at the smaller period; its last figures (200,141 cells, core setup
-  slack -16.4 ps from the TX buffer's read engine to the selector's guard band) are from
-  the flow before both.
-* ``make pnr PNR_UNIT=rxra`` (the rate adapter laid out from this flow's netlist, with its
-  8 clock gates): 2,819 cells, 425.5 um2, router DRC 0, setup WNS +1410.2 ps, 12 crossing
-  paths under their bounds after routing (worst +2271.5 ps at the slow corner), no
-  recovery or removal path (the unit's resets are ports, false paths); hold WNS -0.6 ps
-  at the fast corner (register-file macro write data ``wdata_in[42]`` from a gated flop),
-  so the check fails. No other unit and not the whole block was laid out with the gates.
+  (37,900 um2), the same flip-flops. The gateway (``make synth-gateway``) was not
+  synthesized on this tree.
+* ``make pnr`` with ``PNR_UNIT=pcs_tx``, ``pcs_rx``, ``rxra`` and ``tsu`` and the unit
+  constraints of this tree stops in clock tree synthesis: the hold paths from the input
+  ports (minimum delay 0) to the first flops miss hold by the clock insertion delay
+  (-178.5, -265.8, -205.1 and -296.4 ps), and the flow's hold repair reaches its buffer
+  limit at -13.8, -106.6, -147.4 and -126.0 ps (README, "Measured results"). An SoC flow
+  whose flops drive the block through the same clock tree gives a minimum input delay that
+  includes their clock latency. No other unit and not the whole block was laid out with
+  these constraints.
 
 Resets
 ======
@@ -330,6 +338,9 @@ TX completion      ``m_axis_ts_tdata_o[31:0]``     ``[79:32]``: all 48 bits     
 clock read         ``PTP_TIME_NS[29:0]``           ``PTP_TIME_SEC_LO``/``_HI``: all  no
                                                    48 bits
 =================  ==============================  ================================  =======
+
+A TX completion also carries [87:80] the request ID (TUSER[8:1] of its frame), [90:88] the
+traffic class and [102:96] the status; its other bits are 0.
 
 The host extends a field that has the low 32 bits of the seconds with the upper 16 bits of
 the clock's seconds, read within 2^31 s (about 68 years) of the stamp: with ``now`` the

@@ -107,7 +107,7 @@ What works, each exercised by the tests named in the test plan:
   credit falls at sendSlope while the class's frame is on the line and rises at idleSlope
   while it waits, hiCredit and loCredit applied to that curve) with idleSlope scaled by
   OperCycleTime / GateOpenTime while a schedule runs, per-class transmission overruns,
-  class pause from flow control; the dequeue request to the queue manager from flops.
+  class pause from flow control.
 - IEEE 802.3br MAC merge on transmit: fragments cut at the merge input (SMD-S/SMD-C, frame
   and fragment counts, minimum fragment by addFragSize, no preemption before the minimum
   or when the rest would be under the minimum final fragment), mCRC, verify/respond in
@@ -218,8 +218,10 @@ What works, each exercised by the tests named in the test plan:
   crossings synchronously; a stopped RX PMA clock is reported (status bit, interrupt
   cause); the PCS counters clear on a PMA reset or a loopback switch; crossing paths carry
   maximum delays at the smaller of the two clock periods in the top and every unit SDC;
-  synthesis fails on negative setup slack, an unconstrained endpoint, an unbounded crossing
-  or a driver conflict; the synthesis flow (`make synth` and `make pnr` alike) clocks every
+  every port has a maximum and a minimum (0) input or output delay, so port hold checks
+  count the clock insertion delay; synthesis fails on negative setup slack, an
+  unconstrained endpoint, a port without a delay (the layout check too), an unbounded
+  crossing or a driver conflict; the synthesis flow (`make synth` and `make pnr` alike) clocks every
   bank of four or more flops that load on one enable through the platform's integrated
   clock gate, checked equivalent on the TX MAC merge (`make equiv-icg`); the clock gate
   cell has a scan enable beside the static test mode, and in test mode the reset
@@ -274,10 +276,12 @@ with the minimum average gap of 12 octets, measured by `make sim` (test
 | 1518 | 0.00520 / 0.00520 | 0.00520 / 0.00520 | 0.00520 |
 | 9216 | 0.00087 / 0.00087 | not run (over the 4 KB buffer) | 0.00087 |
 
-Full line rate is reached at every size (the measured rates differ from the line rate by
-the frames at the ends of each measurement window). Mixed sizes, 64 to 9216 octets at
-random with every class busy, 25G, TX and RX at once: 100.00 % line utilisation in both
-directions over a window of 276 frames (`make test-top_gw25_mixed_throughput`).
+Full line rate is reached at every size from 64 octets (the measured rates differ from the
+line rate by the frames at the ends of each measurement window; frames under 60 octets sent
+without padding are not kept back to back: TX framer page, "Deficit idle count").
+Mixed sizes, 64 to 9216 octets at random with every class busy, 25G, TX and RX at once:
+100.00 % line utilisation in both directions over a window of 276 frames
+(`make test-top_gw25_mixed_throughput`).
 Back-to-back cut-through frames, every class cut-through, host at full rate: 99.98 to
 100.06 % of the line at 64 to 9216 octets (`make test-top_gw25_ct_throughput`), 99.98 to
 100.06 % at 64 to 1518 octets on the sensor-port (`make test-top_sp10_ct_throughput`),
@@ -371,8 +375,11 @@ at line rate (`make test-top_gw25_quiesce_time`); with back-to-back traffic in b
 directions, received frames kept in the RX buffer, worst 269 at 25G and worst 253 on the
 sensor-port, each accept after the close step that ends an open reassembly
 (`make test-top_gw25_pwr_quiesce_traffic
-test-top_sp10_pwr_quiesce_traffic`; 10G on the gateway: see Known issues). With a running
-schedule the selector, MAC merge, framer and statistics unit gate between entries
+test-top_sp10_pwr_quiesce_traffic`; 10G on the gateway: see Known issues); with
+back-to-back 1514-octet frames, the TX buffer full first and the request inside a frame,
+the sensor-port accepts up to 414 core cycles after the request (not measured by a test of
+this tree). With a running schedule the selector, MAC merge, framer and statistics unit
+gate between entries
 (idle-to-gated worst 57 at 56), every gate-state change comes 4 core cycles after its
 entry's start with gating off and on, and the selector is clocked 5 or more cycles before
 each entry start after a gated time (`make test-top_gw25_tas_gate test-top_sp10_tas_gate`).
@@ -424,13 +431,29 @@ smaller of the two periods: core 177.6 ps (a reset synchronizer path; register t
 1082.5 ps, RX PMA 2273.5 ps, RX PCS 1121.1 ps, host 1440.0 ps; worst clock-gate enable
 slack 808.1 ps; no unconstrained endpoint, 557 crossing endpoints all bounded. The unit figures of this
 tree's fixes are on the unit pages (`make synth-unit-txsel`, `make synth-unit-tsu`).
-Gateway (`make synth-gateway`, not run with the gating or the new crossing bounds; the
-tree before this one's changes): 254,129 cells, worst setup slack core 286.5 ps.
+The gateway (`make synth-gateway`) was not synthesized on this tree.
 
 Layout (`make pnr PNR_UNIT=<unit>`: the stock OpenROAD flow on one sensor-port unit with
 its unit SDC, 40 % utilization unless the unit sets its own; `syn/pnr_check.sh` fails on
-a router DRC violation or a
-negative setup or hold slack at the slow (WC) or fast (BC) corner):
+a router DRC violation, a negative setup or hold slack at the slow (WC) or fast (BC)
+corner, a negative recovery or removal slack, a violated crossing bound or a port without
+a delay). With this tree's unit constraints (every port's minimum delay 0):
+
+| unit | cells after placement | router DRC | setup WNS (WC, placed) | hold WNS after clock tree synthesis | result |
+|---|---|---|---|---|---|
+| PCS transmit (`pcs_tx`) | 4,112 | not reached | 1073.3 ps | -178.5 ps, -13.8 ps after 863 hold buffers | fail |
+| PCS receive (`pcs_rx`) | 4,559 | not reached | 1347.0 ps | -265.8 ps, -106.6 ps after 953 hold buffers | fail |
+| rate adapter (`rxra`) | 2,572 | not reached | 1579.6 ps | -205.1 ps, -147.4 ps after 543 hold buffers | fail |
+| time-stamp unit (`tsu`) | 18,947 | not reached | 184.9 ps | -296.4 ps, -126.0 ps after 3,901 hold buffers | fail |
+
+Each stops in clock tree synthesis: the hold paths from the input ports (minimum delay 0)
+to the first flops (`u_enc` stage 1 in the PCS transmit, the gearbox window in the PCS
+receive, the FIFO write stage in the rate adapter, the configuration and event stages of
+the time-stamp unit) miss hold by the clock insertion delay, and the flow's hold repair reaches its
+buffer limit (about 20 % of the design's cells) before it closes them. The other units
+were not laid out with this tree's constraints. With the earlier constraints (each port's
+minimum delay equal to its maximum, no delay on some ports of the queue manager and the
+APB bridge) these passed:
 
 | unit | cells after layout | router DRC | setup WNS (WC) | hold WNS | result |
 |---|---|---|---|---|---|
@@ -443,9 +466,8 @@ negative setup or hold slack at the slow (WC) or fast (BC) corner):
 | APB bridge (`pwr_apb`) | 1,844 | 0 | 1515.4 ps | 28.5 ps | pass |
 | RX MAC (`rxmac`) | 14,596 | 0 | 670.3 ps | 34.9 ps | pass |
 
-The other units were not laid out (see Known issues); the synthesis figures above are
-therefore not sign-off figures, and the per-unit `make synth-units` figures on the unit
-pages were measured unit by unit during development.
+The synthesis figures above are therefore not sign-off figures, and the per-unit `make
+synth-units` figures on the unit pages were measured unit by unit during development.
 
 ## Known issues
 
@@ -455,9 +477,11 @@ Failing tests (listed in `dv/tests/known_failures.txt`, each with its reason the
   outruns the line, the 64 KB TX buffer fills, and the host's frame in progress at the
   request waits for cells that only frames sent on the line free; with the close step that
   clocks the RX units before the accept, the accept comes up to 334 core cycles after the
-  request (`make test-top_gw10_pwr_quiesce_traffic`) against the one maximum frame time
-  plus 100 (293) that the test applies at 10G too. Nothing lost. The specification's
-  target is for the gateway at 25G, where it is met (below).
+  request in `make test-top_gw10_pwr_quiesce_traffic` and up to 455 with back-to-back
+  1514-octet frames, the TX buffer full first and the request inside a frame (not measured
+  by a test of this tree), against the one maximum frame time plus 100 (293) that the test
+  applies at 10G too. Nothing lost. The specification's target is for the gateway at 25G,
+  where it is met (below).
 - Selector, against the IEEE 802.1Q rules the new tests check: shapers under a running
   schedule get less than operIdleSlope (-0.53 % for one of four classes, -2.6 % for one
   shaper with 1522-octet frames; `txsel_cbs_tc_sched`, `txsel_cbs_tc1_sched`,
@@ -555,8 +579,11 @@ Known weaknesses of what is built:
   cycles while the merge is gated may go unseen (no verification restart); the
   verification restart on a link flap is not seen at the top level (`top_*_mm_link_flap`,
   failing). After a preemptable frame the RX MAC needs 5 octets of gap before the next /S/.
-  addFragSize 3 gives an express start above 40 cycles (41 in a sweep); the express-start
-  test runs addFragSize 0.
+  The 40-cycle express start holds for addFragSize 0 (`top_gw25_express_start`) and for 1
+  and 2 (not measured by a test of this tree); with addFragSize 3 an express frame that arrives
+  just after a START began waits for that non-final fragment of at least 256 octets with
+  its mCRC (32 core cycles at 25G, IEEE 802.3 Clause 99) and starts up to 44.5 core cycles
+  after its class became eligible (not measured by a test of this tree).
 - Flow control: changing `FC_CTRL.TX_MODE` while a class is in XOFF is not guarded; the
   guard band's PAUSE/PFC term has no unit test of its own; the MAC control decode samples
   the FCS-strip setting at each frame's start.
@@ -660,10 +687,12 @@ Known weaknesses of what is built:
   ends in `$fatal` writes no coverage data.
 - Synthesis and layout: the flow's register-bank clock gating is checked equivalent on the
   TX MAC merge only, before cell mapping (`make equiv-icg`); a unit synthesized alone gains
-  the two test inputs as ports; `make pnr PNR_UNIT=rxra` with the gating and the new layout
-  checks fails on a -0.6 ps hold path at the fast corner (a register-file macro's write
-  data from a gated flop; the crossing hold false paths came after that run, which was not
-  repeated); `make synth-gateway` was not run with the gating.
+  the two test inputs as ports; with a minimum port delay of 0 the unit layouts fail hold
+  at their input ports in clock tree synthesis (`pcs_tx`, `pcs_rx`, `rxra`, `tsu`; see
+  Measured results):
+  the unit constraints take the neighbour's flop as clocked at the ideal clock edge, so
+  every input path must be delayed by the unit's clock insertion delay, more buffers than
+  the flow's hold repair inserts; `make synth-gateway` was not run on this tree.
 - Code: the RX MAC has two unit bench tops (`tb_rxmac`, `tb_rxmac_mpkt`) instantiating the
   same unit with different interfaces; the unit bench tops repeat their test-selection and
   watchdog boilerplate; the ASAP7 `vg_ram_1p` and `vg_ram_2c` wrappers share their
@@ -676,10 +705,8 @@ Known weaknesses of what is built:
   its unit (the release-1.0 sign-off work).
 
 Checks not run: the layout of the whole sensor-port configuration unit by unit (`make
-pnr`): eight units passed it on the tree before this one's changes (the TX queue manager at
-30 % utilization after its global routing overflowed at 40 %), none of them was laid out
-again after the changes of this tree (the rate adapter alone, with the clock gating and the
-new checks: see Known weaknesses), and the selector, the time-stamp unit, the RX classifier
-and buffer and the register file were never laid out (up to an hour per unit); hence no
+pnr`): eight units passed it with earlier constraints, four failed it with this tree's (see
+Measured results), and the selector, the RX classifier and buffer and the register file
+were never laid out (up to an hour per unit); hence no
 gate-level simulation of the netlist, and no power report of the whole block. The CI run
 time on a 2-core machine was not measured.
