@@ -36,6 +36,12 @@ VL_SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-
                 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 -MAKEFLAGS OPT_SLOW=-O0 \
                 -CFLAGS -fno-strict-aliasing
 VL_RUN_FLAGS := +verilator+rand+reset+2
+# The generated C++ of a build is compiled in VL_GROUPS units (Verilator --output-groups,
+# which otherwise follows the Verilator jobs and so the machine): a mutant's copy of the
+# tree (dv/mutants/vg_mutants.sh), built with the suite's flags, changes one or two units
+# and takes the others from the compiler cache that the suite's build filled.
+VL_GROUPS ?= 16
+VL_SIM_FLAGS += --output-groups $(VL_GROUPS)
 
 # Compiler cache: where ccache is installed (.ci/run installs it), every Verilator build
 # compiles its C++ through it, so the Verilator runtime that each bench compiles, and the
@@ -164,6 +170,8 @@ clean:
 # dv/mutants/mutants.tsv lists 30 faults and the test that must fail on each; the runner
 # builds and runs each test in $(BUILD)/mutants/<id>/ (MUT_PAR mutants at once) and fails
 # on a survivor without a waiver, a mutant that does not build or run, or a missing tool.
+# The copies build as `make COVERAGE=1 test` does, so after the suite they recompile only
+# what their fault changes (run the suite first).
 # MUT_SET=unit runs only the mutants whose test is a unit bench (the CI subset).
 MUT_PAR ?= 1
 MUT_SET ?= all

@@ -6,17 +6,20 @@
 #   vg_mutants.sh run [ID..]  every mutant of the table (or the ones named)
 # Per mutant: the tree is copied to $MUT_OUT/<id>/tree, the old text is replaced by the new
 # text on the table's line (found elsewhere in the file if it moved, once only), the named
-# test is built and run there (make test-<test>). Killed: the test fails (a check, an
-# assertion or the cycle watchdog). Survived: it passes. Not run: the old text is not found
-# exactly once, the build fails or the wall-clock limit hits; a not-run mutant is broken and
-# fails the campaign, as does a survivor without a waiver and any missing tool.
+# test is built and run there (make COVERAGE=1 test-<test>). Killed: the test fails (a
+# check, an assertion or the cycle watchdog). Survived: it passes. Not run: the old text is
+# not found exactly once, the build fails or the wall-clock limit hits; a not-run mutant is
+# broken and fails the campaign, as does a survivor without a waiver and any missing tool.
+# The table of results gives each mutant's CPU seconds (copy, build and run).
 # Environment: JOBS (Verilator jobs, 2), MUT_PAR (mutants at once, 1), MUT_TIMEOUT (seconds
 # per mutant, 3600), MUT_OUT (build/mutants), MUT_SET (all, or unit: only the mutants whose
 # test is a unit bench), MUT_TABLE (another table, for trials), MUT_KEEP=1 keeps the copies.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
-# The copies compile through the tree's own compiler cache (see the Makefile), so that
-# what a mutant leaves unchanged is not compiled again.
+# The copies compile through the tree's own compiler cache (see the Makefile) and build
+# as `make COVERAGE=1 test` does (the same flags, compilation units and build directory
+# depth), so that what a mutant leaves unchanged is not compiled again: after the suite a
+# copy compiles only the units that its fault changes.
 export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
 table=${MUT_TABLE:-dv/mutants/mutants.tsv}
 out=${MUT_OUT:-build/mutants}
@@ -77,11 +80,11 @@ run_one() {
     echo broken > "$d/status"; return
   fi
   diff -u "$f" "$d/tree/$f" > "$d/diff" 2>&1
-  (cd "$d/tree" && timeout "$limit" make --no-print-directory JOBS="$jobs" BUILD=build \
-    "test-$test") > "$d/make.log" 2>&1
+  (cd "$d/tree" && timeout "$limit" make --no-print-directory JOBS="$jobs" COVERAGE=1 \
+    BUILD=build/cov "test-$test") > "$d/make.log" 2>&1
   rc=$?
-  res=$(cat "$d/tree/build/results/$test" 2>/dev/null || true)
-  cp "$d/tree/build/logs/$test.log" "$d/test.log" 2>/dev/null || true
+  res=$(cat "$d/tree/build/cov/results/$test" 2>/dev/null || true)
+  cp "$d/tree/build/cov/logs/$test.log" "$d/test.log" 2>/dev/null || true
   if [ $rc -eq 124 ]; then echo timeout > "$d/status"
   elif [ $rc -ne 0 ] || [ -z "$res" ]; then echo broken > "$d/status"
   elif [ "$res" = "PASS $test" ]; then echo survived > "$d/status"
@@ -90,6 +93,10 @@ run_one() {
   grep -m1 -E 'ERROR|FAIL|%Error|%Fatal|Assertion failed' "$d/test.log" 2>/dev/null |
     cut -c1-160 > "$d/reason" || true
   [ "${MUT_KEEP:-0}" = 1 ] || rm -rf "$d/tree"
+  # CPU seconds (user + system) of the copy, the build and the run, for the table
+  times > "$d/times"
+  awk 'NR == 2 { for (i = 1; i <= 2; i++) { split($i, a, /[ms]/); s += a[1] * 60 + a[2] } }
+    END { printf "%.0f\n", s }' "$d/times" > "$d/cpu"
 }
 
 case ${1:-run} in
@@ -107,6 +114,11 @@ declare -A want=()
 for id in "$@"; do want[$id]=1; done
 ids=()
 t0=$(date +%s)
+# Run order: the first mutant of each test build (the build directory that make names for
+# the test) first, then the others, so that a copy whose build an earlier mutant of the
+# same bench has compiled takes every unchanged compilation unit from the cache.
+declare -A key_of=() seeded=()
+seeds=() rest=()
 while IFS=$'\t' read -r id f n kind test old new waiver; do
   [[ -z $id || $id == \#* ]] && continue
   [ $# -eq 0 ] || [ -n "${want[$id]-}" ] || continue
@@ -115,17 +127,28 @@ while IFS=$'\t' read -r id f n kind test old new waiver; do
     echo "$id: test $test is a known failure"; exit 1
   fi
   ids+=("$id")
+  if [ -z "${key_of[$test]-}" ]; then
+    key_of[$test]=$(make --no-print-directory -n BUILD="$out/.nobuild" "test-$test" \
+      2> /dev/null | grep -o -m1 -- '--Mdir [^ ]*' | head -n 1)
+    [ -n "${key_of[$test]}" ] || key_of[$test]=$test
+  fi
+  k=${key_of[$test]}
+  row=$(printf '%s\t' "$id" "$f" "$n" "$kind" "$test" "$old" "$new" "$waiver")
+  if [ -z "${seeded[$k]-}" ]; then seeded[$k]=1; seeds+=("$row"); else rest+=("$row"); fi
+done < "$table"
+for row in "${seeds[@]}" "${rest[@]}"; do
+  IFS=$'\t' read -r id f n kind test old new waiver <<< "$row"
   while [ "$(jobs -rp | wc -l)" -ge "$par" ]; do wait -n; done
   echo "$id: $f:$n against $test"
   run_one "$id" "$f" "$n" "$kind" "$test" "$old" "$new" "$waiver" < /dev/null &
-done < "$table"
+done
 wait
 
 # A survivor listed in the known-failures file as mutant_<id> (with its reason there and in
 # the README's known issues) is reported and does not fail the campaign, as a listed
 # failing test does not fail the suite.
 known_list=$(sed 's/#.*//; s/[[:space:]]*$//' dv/tests/known_failures.txt)
-killed=0; survived=0; waived=0; broken=0; known=0
+killed=0; survived=0; waived=0; broken=0; known=0; cpu=0
 while IFS=$'\t' read -r id f n kind test old new waiver; do
   [[ -z $id || $id == \#* ]] && continue
   [[ " ${ids[*]} " == *" $id "* ]] || continue
@@ -139,9 +162,11 @@ while IFS=$'\t' read -r id f n kind test old new waiver; do
       else survived=$((survived + 1)); fi ;;
     *) broken=$((broken + 1)); st="not run ($st)" ;;
   esac
-  printf '%-4s %-8s %-18s %-26s %s\n' "$id" "$kind" "$st" "$test" \
-    "$(cut -c1-90 "$out/$id/reason" 2>/dev/null)"
+  c=$(cat "$out/$id/cpu" 2>/dev/null || echo 0)
+  cpu=$((cpu + c))
+  printf '%-4s %-8s %-18s %-26s %5s s %s\n' "$id" "$kind" "$st" "$test" "$c" \
+    "$(cut -c1-80 "$out/$id/reason" 2>/dev/null)"
 done < "$table"
 echo "mutants: ${#ids[@]}, killed $killed, survived $survived, waived $waived," \
-  "known survivors $known, not run $broken; $(($(date +%s) - t0)) s"
+  "known survivors $known, not run $broken; $(($(date +%s) - t0)) s, $cpu CPU s"
 [ $survived -eq 0 ] && [ $broken -eq 0 ]
