@@ -42,21 +42,23 @@ class txsel_sched_model;
     return c.chg_ps;
   endfunction
 
-  // entry index in force at offset o (ps) of a cycle
-  static function int entry_at(cfg_t c, longint o);
+  // Entry index in force at offset o (ps) of a cycle of config n. The helpers take the
+  // config's index, not the config: a config passed by value copies its entry list on every
+  // call, and the checks call them at every nanosecond of every frame.
+  function int entry_at(int n, longint o);
     longint acc = 0;
-    foreach (c.ent[i]) begin
-      acc += longint'(c.ent[i].iv_ns) * 1000;
+    foreach (cfgs[n].ent[i]) begin
+      acc += longint'(cfgs[n].ent[i].iv_ns) * 1000;
       if (o < acc) return i;
     end
-    return c.ent.size() - 1;
+    return cfgs[n].ent.size() - 1;
   endfunction
 
-  // hold request after the entries 0..k of a cycle, from the state h before it
-  static function bit hold_after(cfg_t c, int k, bit h);
+  // hold request after the entries 0..k of a cycle of config n, from the state h before it
+  function bit hold_after(int n, int k, bit h);
     for (int i = 0; i <= k; i++) begin
-      if (c.ent[i].op == txsel_gcl_entry::OP_HOLD) h = 1'b1;
-      else if (c.ent[i].op == txsel_gcl_entry::OP_RELEASE) h = 1'b0;
+      if (cfgs[n].ent[i].op == txsel_gcl_entry::OP_HOLD) h = 1'b1;
+      else if (cfgs[n].ent[i].op == txsel_gcl_entry::OP_RELEASE) h = 1'b0;
     end
     return h;
   endfunction
@@ -82,11 +84,11 @@ class txsel_sched_model;
     end else begin
       o = t_ps - s;
     end
-    h0 = hold_after(cfgs[k], cfgs[k].ent.size() - 1, 1'b0);
+    h0 = hold_after(k, cfgs[k].ent.size() - 1, 1'b0);
     if (s == cfgs[k].chg_ps) h0 = 1'b0;
-    e = entry_at(cfgs[k], o);
+    e = entry_at(k, o);
     gates = cfgs[k].ent[e].gates;
-    hold = hold_after(cfgs[k], e, h0);
+    hold = hold_after(k, e, h0);
   endfunction
 
   // gate of class c open during the whole of [t0, t1] (sampled every 1 ns)
