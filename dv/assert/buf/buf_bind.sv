@@ -151,6 +151,8 @@ bind vg_buf_qctl vg_buf_qctl_chk #(
     .close_i          (close_i),
     .abort_i          (abort_i),
     .pop_i            (pop_i),
+    .pop_queue_i      (pop_queue_i),
+    .pop_ok_o         (pop_ok_o),
     .hd_open_q        (hd_open_q),
     .hd_valid_q       (hd_valid_q),
     .qcnt_q           (qcnt_q),

@@ -3,6 +3,9 @@
 // with a pop; a queue's head cache is valid only while the queue holds frames, and a queue
 // with frames has a valid head cache or a refill in flight; a refill lands only in an
 // empty head cache; an open head is a valid head; at most one frame is open in the queues.
+// The head refill promised to the selector: after a pop that leaves frames in its queue,
+// q_nonempty_o of that queue is high again 3 cycles after the pop (unless a writer abort
+// took the remaining frame off in between).
 module vg_buf_qctl_chk #(
     parameter int NQ    = 8,
     parameter int CNT_W = 16
@@ -14,6 +17,8 @@ module vg_buf_qctl_chk #(
     input logic                close_i,
     input logic                abort_i,
     input logic                pop_i,
+    input logic [         2:0] pop_queue_i,
+    input logic                pop_ok_o,
     input logic [      NQ-1:0] hd_open_q,
     input logic [      NQ-1:0] hd_valid_q,
     input logic [NQ*CNT_W-1:0] qcnt_q,
@@ -53,6 +58,12 @@ module vg_buf_qctl_chk #(
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         hd_valid_q[q] |-> qcnt_q[CNT_W*q+:CNT_W] != '0)
     else $error("vg_buf_qctl_chk: queue %0d head valid with no frame", q);
+
+    a_refill_3 :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        pop_ok_o && pop_queue_i == 3'(q) && qcnt_q[CNT_W*q+:CNT_W] > CNT_W'(1) |->
+        ##3 (hd_valid_q[q] || qcnt_q[CNT_W*q+:CNT_W] == '0))
+    else $error("vg_buf_qctl_chk: queue %0d head not refilled 3 cycles after a pop", q);
 
     a_frames_have_head :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
