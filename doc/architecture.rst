@@ -157,25 +157,25 @@ All figures are per direction unless noted. A 64-byte frame occupies 64 + 8 (pre
 SFD) + 12 (average gap) = 84 octets on the line, 10.5 core cycles of 8 octets; a 9216-byte
 frame occupies 9236 octets, 1154.5 cycles.
 
-=====================================  ========================  ========================
-figure                                 gateway, 25G              sensor-port, 10G
-=====================================  ========================  ========================
-line rate                              25 Gb/s = 3.125 GB/s      10 Gb/s = 1.25 GB/s
-core clock x 8 octets                  390.625 MHz, 3.125 GB/s   156.25 MHz, 1.25 GB/s
-host bus                               128 b x 250 MHz = 32 Gb/s 64 b x 250 MHz = 16 Gb/s
-host beats per 64-byte frame           4 (16 ns)                 8 (32 ns)
-line time of a 64-byte frame           26.9 ns                   67.2 ns
-host beats per 65-byte frame (worst)   5 (20 ns) vs 27.2 ns      9 (36 ns) vs 68 ns
-frames per second at 64 bytes          37.2 M                    14.9 M
-packet SRAM word                       256 b                     256 b
-SRAM slots (even write, odd read)      195.3 M/s each way        78.1 M/s each way
-SRAM capacity per direction            50 Gb/s (2.0 x line)      20 Gb/s (2.0 x line)
-SRAM words per 64-byte frame           2 (3 for 65 bytes)        2 (3 for 65 bytes)
-SRAM slots needed per 64-byte frame    3 of 5.25 per direction   3 of 5.25 per direction
-cells (CELL_BYTES)                     256 x 256 B               64 x 64 B
-descriptor RAM ops per frame           1 write + 1 read          1 write + 1 read
-link-table (flops) ops per frame       alloc per cell, 1 splice  alloc per cell, 1 splice
-=====================================  ========================  ========================
+=====================================  =========================  ========================
+figure                                 gateway, 25G               sensor-port, 10G
+=====================================  =========================  ========================
+line rate                              25 Gb/s = 3.125 GB/s       10 Gb/s = 1.25 GB/s
+core clock x 8 octets                  390.625 MHz, 3.125 GB/s    156.25 MHz, 1.25 GB/s
+host bus                               128 b x 250 MHz = 32 Gb/s  64 b x 250 MHz = 16 Gb/s
+host beats per 64-byte frame           4 (16 ns)                  8 (32 ns)
+line time of a 64-byte frame           26.9 ns                    67.2 ns
+host beats per 65-byte frame (worst)   5 (20 ns) vs 27.2 ns       9 (36 ns) vs 68 ns
+frames per second at 64 bytes          37.2 M                     14.9 M
+packet SRAM word                       256 b                      256 b
+SRAM slots (even write, odd read)      195.3 M/s each way         78.1 M/s each way
+SRAM capacity per direction            50 Gb/s (2.0 x line)       20 Gb/s (2.0 x line)
+SRAM words per 64-byte frame           2 (3 for 65 bytes)         2 (3 for 65 bytes)
+SRAM slots needed per 64-byte frame    3 of 5.25 per direction    3 of 5.25 per direction
+cells (CELL_BYTES)                     256 x 256 B                64 x 64 B
+descriptor RAM ops per frame           1 write + 1 read           1 write + 1 read
+link-table (flops) ops per frame       alloc per cell, 1 splice   alloc per cell, 1 splice
+=====================================  =========================  ========================
 
 Each buffer (TX and RX) is one ``vg_buf_top`` on its own one-port SRAM, so TX and RX at
 full line rate at once use two independent SRAM sets: 8 x ``fakeram7_256x256`` for each
@@ -477,7 +477,7 @@ cut-through and admission" below.
   read turn); ``wr_open_i`` to the first word of the frame popped right after it, 4 cycles.
 
 TX queue manager ``vg_txq_top #(HOST_DATA_W, NUM_CLASSES, BUF_BYTES, CELL_BYTES)``
----------------------------------------------------------------------------------
+----------------------------------------------------------------------------------
 
 * ``clk_host_i, rst_host_ni, clk_core_i, rst_core_ni``.
 * Host TX AXI4-Stream, host domain: ``s_axis_tdata_i, s_axis_tkeep_i, s_axis_tvalid_i,
@@ -514,7 +514,7 @@ TX queue manager ``vg_txq_top #(HOST_DATA_W, NUM_CLASSES, BUF_BYTES, CELL_BYTES)
   high). See "Time-stamp paths".
 
 Transmission selector ``vg_txsel_top #(NUM_CLASSES, GCL_DEPTH, NUM_SHAPERS)``
-----------------------------------------------------------------------------
+-----------------------------------------------------------------------------
 
 * ``clk_core_i, rst_core_ni``; ``q_nonempty_i``, ``q_head_len_i`` from the queue manager.
 * ``cfg_tx_en_i``, ``cfg_preempt_map_i[NC-1:0]`` (1 = preemptable class),
@@ -615,7 +615,7 @@ TX framer ``vg_txfr_top``
   per mPacket that reaches the line, none for a frame discarded on a link fault.
 
 PCS transmit ``vg_pcs_tx_top #(FIFO_DEPTH)``
--------------------------------------------
+--------------------------------------------
 
 ``FIFO_DEPTH`` (default 16, a power of two) sizes the core to TX PMA FIFO.
 
@@ -638,7 +638,7 @@ PCS receive ``vg_pcs_rx_top``
   ``cnt_err_blocks_o, cnt_bad_sh_o, cnt_lock_loss_o, cnt_hi_ber_o`` (32 bits).
 
 RX rate adapter and reconciliation sublayer ``vg_rxra_top``
-----------------------------------------------------------
+-----------------------------------------------------------
 
 * ``clk_rxpcs_i, rst_rxpcs_ni, clk_core_i, rst_core_ni``.
 * ``xgmii_rxd_i, xgmii_rxc_i, xgmii_rx_valid_i`` (RX PCS domain).
@@ -689,7 +689,7 @@ RX MAC ``vg_rxmac_top``
   then the unit stays clocked until the frame completes or is closed.
 
 RX classifier and buffer ``vg_rxcb_top #(HOST_DATA_W, NUM_CLASSES, BUF_BYTES, CELL_BYTES)``
------------------------------------------------------------------------------------------
+-------------------------------------------------------------------------------------------
 
 * ``clk_core_i, rst_core_ni, clk_host_i, rst_host_ni``; the RX MAC stream with
   ``rx_ctx_i``.
@@ -714,7 +714,7 @@ RX classifier and buffer ``vg_rxcb_top #(HOST_DATA_W, NUM_CLASSES, BUF_BYTES, CE
   with ``cfg_deliver_bad_i``.
 
 Register bridge and file ``vg_pwr_apb``, ``vg_pwr_regs``
-------------------------------------------------------
+--------------------------------------------------------
 
 ``vg_pwr_apb`` (host domain) takes APB4 and forwards each access through ``vg_sync_bus``
 to ``vg_pwr_regs`` in the core domain; PREADY rises when the response returns, or with

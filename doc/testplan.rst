@@ -1303,34 +1303,34 @@ its fixed seed (``make test-<name>``); expected values from the architecture's f
 sections and the standards' frame layout (IEEE 802.3 Clause 31 and Annex 31B, IEEE 802.1Q
 Clause 36), FCS by zlib, never from the RTL.
 
-===================  ==============================================================  ======
-test (make target)   content                                                         status
-===================  ==============================================================  ======
-rxmac_fc_pause       PAUSE to 01-80-C2-00-00-01 and to MAC_ADDR, reload before the   pass
+===================  ===============================================================  ======
+test (make target)   content                                                          status
+===================  ===============================================================  ======
+rxmac_fc_pause       PAUSE to 01-80-C2-00-00-01 and to MAC_ADDR, reload before the    pass
                      end, zero release, bad FCS, another destination, 65..104
                      octets, tagged, unsupported opcodes, RX_PAUSE_EN off,
                      CTRL_DELIVER on and off, FCS strip; every cycle the paused
                      priorities against a replay of v x 8-cycle timers and
                      fc_pause_o against the class map; the eof flags and rx_drop_o
-rxmac_fc_pfc         PFC with random vectors, times (0 included), RX_PFC_EN and      pass
+rxmac_fc_pfc         PFC with random vectors, times (0 included), RX_PFC_EN and       pass
                      FC_PRIO_CLASS changed while timers run: each priority on its
                      own timer; PAUSE while disabled; bad FCS
-rxmac_lencheck       Length/Type lengths equal, below and above the data, padded     pass
+rxmac_lencheck       Length/Type lengths equal, below and above the data, padded      pass
                      minimum frames, 0, 1500, 1501..1535, tagged, bad FCS, strip:
                      LEN_ERR against the model (327 with, 273 without)
-txmm_fc_pause        one RX class at a time moved around its XOFF/XON thresholds     pass
+txmm_fc_pause        one RX class at a time moved around its XOFF/XON thresholds      pass
                      (random, some disabled): hysteresis, first XOFF and last XON,
                      pause_time FC_QUANTA[0] or 0, nothing while TX_EN is 0,
                      software requests, a refresh phase (intervals of FC_REFRESH x 8
                      cycles, none after XON); frames matched octet for octet
-txmm_fc_pfc          the same in PFC mode with a random priority map: vector of the  pass
+txmm_fc_pfc          the same in PFC mode with a random priority map: vector of the   pass
                      changed priorities, their quanta or 0, other fields 0,
                      refresh naming every priority in XOFF
-txmm_fc_preempt      PFC frames while express and preemptable frames stream with     pass
+txmm_fc_preempt      PFC frames while express and preemptable frames stream with      pass
                      preemption active: every MAC control frame between mPackets,
                      cutting preemptable frames (104 of 116 inside one), every
                      fragment rule checked
-===================  ==============================================================  ======
+===================  ===============================================================  ======
 
 The five earlier txmm tests and the nine earlier RX MAC tests pass with the generator idle
 and the decode's new status bits predicted by the model.
@@ -1350,10 +1350,10 @@ Statistics unit
 Unit tests (``dv/tests/stat``, ``vg_stat_top`` with its bound checkers; expected counters
 from ``stat_model``, written from the counting rules of the statistics unit page):
 
-===================  ==============================================================  ======
-test (make target)   content                                                         status
-===================  ==============================================================  ======
-stat_rate            40,000 core cycles at 25G clocks: a TX, an RX and an RX queue   pass
+===================  ===============================================================  ======
+test (make target)   content                                                          status
+===================  ===============================================================  ======
+stat_rate            40,000 core cycles at 25G clocks: a TX, an RX and an RX queue    pass
                      record every 8 to 11 cycles (flags and lengths drawn over
                      every counter and histogram bound), a TX queue discard in every
                      other cycle, merge, rate adapter and PCS events; window reads
@@ -1365,12 +1365,12 @@ stat_rate            40,000 core cycles at 25G clocks: a TX, an RX and an RX que
                      runts, FramesTransmittedOK = class TX frames); then every
                      counter live and from a final snapshot exactly equal to the
                      model
-stat_clear           the snapshot before any snapshot reads zero; clear-all keeps    pass
+stat_clear           the snapshot before any snapshot reads zero; clear-all keeps     pass
                      the snapshot and zeroes the live counters; clear-on-read of
                      every counter, then zero; length-error discards counted while
                      cfg_len_chk_drop_i; reset with updates in flight, then counting
                      resumes exactly
-===================  ==============================================================  ======
+===================  ===============================================================  ======
 
 Checkers (``dv/assert/stat``): window request and answer (one at a time, answered within
 64 cycles), record spacing of frames of 64 octets or more, input FIFO overflow, event
@@ -1748,69 +1748,69 @@ after more than ``PWR_IDLE_CYCLES`` quiet cycles of the unit, its dependencies a
 sources" (``pwr_ctl_model``), the quiesce answers and reasons from the sequence's rules,
 the APB answers from an emulated register file with a memory.
 
-=====================  ================================================================  ======
-test                   what it checks                                                    status
-=====================  ================================================================  ======
-pwr_ctl                250 random stretches of busy units, wake sources (host, RX, link  pass
-                       fault, quiesce stop, rate adapter idle-column events) and
-                       register accesses waking every unit, one or none, the schedule
-                       wake's selector sleep, with configuration
-                       changes (``PWR_IDLE_CYCLES`` 0..63, ``PWR_FORCE_ON``,
-                       ``GATE_EN``) inside register accesses: every enable in every
-                       cycle against the model, the idle-column events two cycles
-                       later; then each unit's idle-to-gated time at
-                       ``PWR_IDLE_CYCLES`` 1, 16 and 56 (expected the setting plus 1)
-pwr_qsc, pwr_qsc_10g   60 random quiesce scenarios (disabled, accepted, time limit,      pass
-                       paused while draining, request withdrawn, wake while accepted)
-                       with the queue manager's stop report and the gates emulated at
-                       random delays: the answer, its reason and its timing, the hold
-                       output against ``QSC_DRAIN``, one interrupt event per answer,
-                       ``pwr_wake_o`` on a register write or RX activity, every output
-                       released after the request; 25G and 10G core clocks
-pwr_apb, pwr_apb_10g   300 random accesses: ``PWR_APB_TIMEOUT`` in the host domain       pass
-                       (reset 1024, PSTRB, values below 64), reads and writes of the
-                       emulated file at random latencies, answers stalled past the
-                       time-out: PSLVERR and zero data within the time-out, one time-
-                       out event in the core domain per time-out, the late answer
-                       dropped (the next access gets its own data, the write lands); at
-                       10G an access that the slower core cannot answer in time may
-                       time out
-top_gw25_idle_gate     gateway, 25G clocks, SerDes loopback, ``GATE_EN``: six rounds of  pass
-                       random bursts at ``PWR_IDLE_CYCLES`` 56, 16 and random values
-                       (the gated units must wake on host TX and RX activity and every
-                       frame arrive); per unit the cycles from it and the units it
-                       depends on going idle to its gate enable falling; every gate
-                       closed after each burst; then three rounds of random traffic
-                       with host TX errors, TVALID gaps and host RX back-pressure at 1
-                       and random values; the counters against the model
-top_sp10_idle_gate     the same in the sensor-port configuration at 10G clocks           pass
-top_gw25_tas_gate      gateway, 25G clocks, SerDes loopback, a random 802.1Qbv list      pass
-                       (entries 1.5 to 6 us, consecutive gate states different, run
-                       twice over per cycle): every gate-state change of the selector
-                       timed in core cycles from the first cycle whose PTP time is at
-                       the model's entry start, with gating off and then with
-                       ``GATE_EN`` at ``PWR_IDLE_CYCLES`` 56 (the same number of cycles
-                       required); the selector's gate open by that cycle (wake margin);
-                       every unit gated with the schedule running, each within 64
-                       cycles of going idle; 40 ``PWR_STATUS`` reads while gated (the
-                       queue manager and RX units gated in each, every unit in some;
-                       status reads open no gate); a ``TAS_GCL`` window read; 300
-                       random frames through the schedule at ``PWR_IDLE_CYCLES`` 48 with
-                       the frame-window checker and the scoreboards; every statistics
-                       counter through the window; a quiesce request accepted with the
-                       schedule running; a PTP time step with the selector gated
-top_sp10_tas_gate      the same in the sensor-port configuration at 10G clocks           pass
-top_gw25_tas_gate_long the same with four traffic rounds (1200 frames), the later ones   pass
-                       with host RX back-pressure and TVALID gaps
-top_gw25_quiesce_time  gateway, 25G clocks, far end idle, ``QUIESCE_EN``, ``QSC_DRAIN``  pass
-                       0: 12 trials, a burst of host frames (half of them 1000 octets
-                       up to ``MAX_FRAME_LEN``), the request a random time into it
-                       (most land inside a frame on the host bus and on the line):
-                       request to accept in core cycles, every gate closed at the
-                       accept, ``PWR_STATUS``, the release, and every frame (the ones
-                       kept in the buffer too) on the line whole and in order
-                       afterwards
-=====================  ================================================================  ======
+======================  =================================================================  ======
+test                    what it checks                                                     status
+======================  =================================================================  ======
+pwr_ctl                 250 random stretches of busy units, wake sources (host, RX, link   pass
+                        fault, quiesce stop, rate adapter idle-column events) and
+                        register accesses waking every unit, one or none, the schedule
+                        wake's selector sleep, with configuration
+                        changes (``PWR_IDLE_CYCLES`` 0..63, ``PWR_FORCE_ON``,
+                        ``GATE_EN``) inside register accesses: every enable in every
+                        cycle against the model, the idle-column events two cycles
+                        later; then each unit's idle-to-gated time at
+                        ``PWR_IDLE_CYCLES`` 1, 16 and 56 (expected the setting plus 1)
+pwr_qsc, pwr_qsc_10g    60 random quiesce scenarios (disabled, accepted, time limit,       pass
+                        paused while draining, request withdrawn, wake while accepted)
+                        with the queue manager's stop report and the gates emulated at
+                        random delays: the answer, its reason and its timing, the hold
+                        output against ``QSC_DRAIN``, one interrupt event per answer,
+                        ``pwr_wake_o`` on a register write or RX activity, every output
+                        released after the request; 25G and 10G core clocks
+pwr_apb, pwr_apb_10g    300 random accesses: ``PWR_APB_TIMEOUT`` in the host domain        pass
+                        (reset 1024, PSTRB, values below 64), reads and writes of the
+                        emulated file at random latencies, answers stalled past the
+                        time-out: PSLVERR and zero data within the time-out, one time-
+                        out event in the core domain per time-out, the late answer
+                        dropped (the next access gets its own data, the write lands); at
+                        10G an access that the slower core cannot answer in time may
+                        time out
+top_gw25_idle_gate      gateway, 25G clocks, SerDes loopback, ``GATE_EN``: six rounds of   pass
+                        random bursts at ``PWR_IDLE_CYCLES`` 56, 16 and random values
+                        (the gated units must wake on host TX and RX activity and every
+                        frame arrive); per unit the cycles from it and the units it
+                        depends on going idle to its gate enable falling; every gate
+                        closed after each burst; then three rounds of random traffic
+                        with host TX errors, TVALID gaps and host RX back-pressure at 1
+                        and random values; the counters against the model
+top_sp10_idle_gate      the same in the sensor-port configuration at 10G clocks            pass
+top_gw25_tas_gate       gateway, 25G clocks, SerDes loopback, a random 802.1Qbv list       pass
+                        (entries 1.5 to 6 us, consecutive gate states different, run
+                        twice over per cycle): every gate-state change of the selector
+                        timed in core cycles from the first cycle whose PTP time is at
+                        the model's entry start, with gating off and then with
+                        ``GATE_EN`` at ``PWR_IDLE_CYCLES`` 56 (the same number of cycles
+                        required); the selector's gate open by that cycle (wake margin);
+                        every unit gated with the schedule running, each within 64
+                        cycles of going idle; 40 ``PWR_STATUS`` reads while gated (the
+                        queue manager and RX units gated in each, every unit in some;
+                        status reads open no gate); a ``TAS_GCL`` window read; 300
+                        random frames through the schedule at ``PWR_IDLE_CYCLES`` 48 with
+                        the frame-window checker and the scoreboards; every statistics
+                        counter through the window; a quiesce request accepted with the
+                        schedule running; a PTP time step with the selector gated
+top_sp10_tas_gate       the same in the sensor-port configuration at 10G clocks            pass
+top_gw25_tas_gate_long  the same with four traffic rounds (1200 frames), the later ones    pass
+                        with host RX back-pressure and TVALID gaps
+top_gw25_quiesce_time   gateway, 25G clocks, far end idle, ``QUIESCE_EN``, ``QSC_DRAIN``   pass
+                        0: 12 trials, a burst of host frames (half of them 1000 octets
+                        up to ``MAX_FRAME_LEN``), the request a random time into it
+                        (most land inside a frame on the host bus and on the line):
+                        request to accept in core cycles, every gate closed at the
+                        accept, ``PWR_STATUS``, the release, and every frame (the ones
+                        kept in the buffer too) on the line whole and in order
+                        afterwards
+======================  =================================================================  ======
 
 Measured (seeds of ``dv/tests/top/top.mk``):
 
@@ -1857,7 +1857,7 @@ changes per core cycle of each unit in both windows (see the power and control u
 page for the figures).
 
 RX MAC: oversize, jabber and FCS strip
-===============================
+======================================
 
 Written from the RX MAC unit page ("Frame end and error rules", "End of frame, FCS check
 and FCS strip", "Frame record: oversize and jabber") and RFC 2819 ("Remote Network
@@ -2340,6 +2340,7 @@ other rate and the clocks' rate again; after each call RATE_CTRL.RATE, BER_TIMER
 (VG_MAC_EINVAL, nothing changes). Then the PTP clock advances by the nominal period per
 core cycle over a random 4,000 to 20,000 cycles.
 
+==============================  ==================================================================
 test                            result (this tree)
 ==============================  ==================================================================
 top_gw10/sp10_fc_pause_held     fail: (a) a frame starts about 1,530 cycles after the PAUSE, 1,670
@@ -2367,7 +2368,7 @@ top_gw10/gw25_drv_rate          fail: vg_mac_set_rate(0) writes nothing (RATE_CT
                                 1 and 2 s
 top_sp10_drv_rate               pass (1 s)
 ==============================  ==================================================================
-=======
+
 Priority after short frames, error tails, stored-frame gaps and open-frame discards
 ===================================================================================
 

@@ -28,23 +28,19 @@ Structure
 
   vg_rxcb_stat: RX queue record stat_rxq_* (statistics unit), evt_drop_o
 
-========================= 
-==================================================================
+=========================  ==================================================================
 module                     function
-========================= 
-==================================================================
+=========================  ==================================================================
 ``vg_rxcb_class``          input register, address filter, 802.1Q PCP class, 3 stages; the
                            context travels with each beat, second-beat tracking per context
-``vg_rxcb_pack``           four beats to a 256-bit word, one word under assembly per
-context;
+``vg_rxcb_pack``           four beats to a 256-bit word, one word under assembly per context;
                            filter, bad-frame and FIFO-room drops
 ``vg_rxcb_commit``         FIFO head to the buffer write port of its context; a refused cell
                            drops the frame; per-context cut state, word index, first word
 ``vg_rxcb_rd``             pop requests by strict priority at frame boundaries
 ``vg_rxcb_unpack``         host domain: words to HOST_DATA_W beats, TKEEP, TLAST, TUSER
 ``vg_rxcb_stat``           RX queue record of every frame decision and the drop event
-========================= 
-==================================================================
+=========================  ==================================================================
 
 Decision point
 ==============
@@ -153,15 +149,15 @@ Two contexts. The RX MAC delivers an express frame on context 0 between two frag
 preemptable frame on context 1 (beats of the two contexts interleave only there). Every
 stage keeps its per-frame state per context and the beat carries its context:
 
-=================  ===========================================================
-stage              state per context
-=================  ===========================================================
-``vg_rxcb_class``  second-beat expected (the tag is on the frame's second beat)
-``vg_rxcb_pack``   beat slot, word under assembly (256 bits), length, class,
-                   status, filter result, cut, words pushed, kept FIFO entry
-``vg_rxcb_commit`` cut state, first word, word index inside the cell
-``vg_buf_top``     the open frame of the write context (cells, queue)
-=================  ===========================================================
+==================  ===========================================================
+stage               state per context
+==================  ===========================================================
+``vg_rxcb_class``   second-beat expected (the tag is on the frame's second beat)
+``vg_rxcb_pack``    beat slot, word under assembly (256 bits), length, class,
+                    status, filter result, cut, words pushed, kept FIFO entry
+``vg_rxcb_commit``  cut state, first word, word index inside the cell
+``vg_buf_top``      the open frame of the write context (cells, queue)
+==================  ===========================================================
 
 The express frame is filtered, classified, stored and committed while the preemptable
 frame stays open, and can be delivered to the host before it. A frame completes a word

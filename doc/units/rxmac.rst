@@ -297,7 +297,7 @@ tracker the octet budget and tag; in the emit stage the saved CRC state. Nothing
 context 1 changes while an express frame passes.
 
 MAC control decode, pause timers and Length/Type check (``vg_rxmac_fc``)
-==================================================================
+========================================================================
 
 Interface in the architecture, "RX MAC: MAC control decode and quanta timers". The unit
 watches the merge output (s6). Per context it counts the beats of the frame (saturating

@@ -329,16 +329,16 @@ Synthesis
 platform's macros, OpenSTA at the slow corner, core clock 2560 ps, 30 % of the period at
 the ports; before placement), three states of the unit:
 
-=====================================  ======  =================================================
-state                                  cells   worst register-to-register setup slack
-=====================================  ======  =================================================
-before: s2 with compare, select, add   22,492  1419.1 ps, 19 levels, TX pipeline ``row3_q`` ->
-                                               compare -> select -> 64-bit add -> ``data3_q``
-add split (compares in s1, low half    21,123  1336.7 ps, 18 levels, TX RAM read data ->
-in s2, carry into the high half in s3)         select -> 32-bit add -> ``lo3_q``
-and RX record FIFOs on macros          16,899  1445.9 ps for the unit (the PCS difference);
-                                               1471.8 ps for the pipelines, the same path
-=====================================  ======  =================================================
+======================================  ======  =================================================
+state                                   cells   worst register-to-register setup slack
+======================================  ======  =================================================
+before: s2 with compare, select, add    22,492  1419.1 ps, 19 levels, TX pipeline ``row3_q`` ->
+                                                compare -> select -> 64-bit add -> ``data3_q``
+add split (compares in s1, low half     21,123  1336.7 ps, 18 levels, TX RAM read data ->
+in s2, carry into the high half in s3)          select -> 32-bit add -> ``lo3_q``
+and RX record FIFOs on macros           16,899  1445.9 ps for the unit (the PCS difference);
+                                                1471.8 ps for the pipelines, the same path
+======================================  ======  =================================================
 
 The split takes the compare off the forwarding path and halves the adders (1,369 cells
 fewer) but does not raise the pre-placement slack: the s2 path had 1.4 ns to spare at

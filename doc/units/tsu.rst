@@ -119,7 +119,7 @@ event in cycle t                                         effect
                                                          in cycle t+5, with ``ptp_step_o``
 ``cfg_en_i``, ``cfg_incr_ns_i``, ``cfg_incr_frac_i``     used by the step into cycle t+3
 ``ptp_sec_o``, ``ptp_ns_o``                              registers: the time of the cycle
-second plus PTP_PPS_OFFSET reached by counting (t is   ``ptp_pps_o``, ``evt_pps_o`` rise
+second plus PTP_PPS_OFFSET reached by counting (t is     ``ptp_pps_o``, ``evt_pps_o`` rise
 the first cycle at or past it)                           in t (PPS mode)
 periodic edge reached by counting (t the first cycle     ``ptp_pps_o``, ``evt_pps_o`` rise
 at or past it)                                           in t
@@ -135,7 +135,7 @@ or ``evt_ts_err_i``                                      ``evt_ts_avail_o`` in t
                                                          after t+3
 ``evt_sof_i`` (the framer's early start-of-frame event)  ``tx_time_valid_o`` with the
                                                          frame's egress time in t+3
-increment change in t (for captures and TX times)       capture offset from t+2, TX lane
+increment change in t (for captures and TX times)        capture offset from t+2, TX lane
                                                          offsets within t+6; the egress
                                                          latency within t+5
 =======================================================  ==================================
@@ -546,11 +546,11 @@ the capture pin, against the unit's output), from the quantization of the path; 
 than the one-core-cycle target of the requirements. ``top_*_ts_tight`` checks the TX bounds
 without the start-up term, which the start-ups of its fixed stimulus do not take.
 
-=================  ===========================================  ============  ============
-path               terms                                        10G           25G
-=================  ===========================================  ============  ============
-TX completion      whole ns dropped [0, 1) ns; TX delay: window  -0.16 ..      -0.07 ..
-(two-step)         maximum within 2 UI, centred: +-1 UI; start-  +1.36 ns      +1.15 ns
+=================  =============================================  ============  ============
+path               terms                                          10G           25G
+=================  =============================================  ============  ============
+TX completion      whole ns dropped [0, 1) ns; TX delay: window   -0.16 ..      -0.07 ..
+(two-step)         maximum within 2 UI, centred: +-1 UI; start-   +1.36 ns      +1.15 ns
                    up: at some start-ups the window maximum
                    sits one gearbox step higher for the whole
                    run: [0, 2 UI]; delay and lane points
@@ -562,11 +562,11 @@ RX time            synchronizer phase taken as 1/2: +-T/2; base   -3.30 ..      
                    and position rounded to 1/64 cycle: +-0.1 ns;  +4.30 ns      +2.38 ns
                    whole ns [0, 1) ns; far end at 100 ppm over
                    64 cycles: 0.05 ns
-capture            strobe inside the cycle: [0, T); a late         -6.4 ..       -2.56 ..
-                   synchronizer flop: -T; whole ns [0, 1) ns       +7.4 ns       +3.56 ns
-PPS / periodic     rising edge at the first time at or past the    -6.4 .. 0 ns  -2.56 ..
-edge               boundary (edge minus boundary is 0 to T)                      0 ns
-=================  ===========================================  ============  ============
+capture            strobe inside the cycle: [0, T); a late        -6.4 ..       -2.56 ..
+                   synchronizer flop: -T; whole ns [0, 1) ns      +7.4 ns       +3.56 ns
+PPS / periodic     rising edge at the first time at or past the   -6.4 .. 0 ns  -2.56 ..
+edge               boundary (edge minus boundary is 0 to T)                     0 ns
+=================  =============================================  ============  ============
 
 A fault that moves a TX time by 2 UI per gearbox step leaves the TX bounds; a test that
 checks only one core cycle does not see it. Steps: TX times in a step window carry STEPPED

@@ -394,23 +394,23 @@ Not built
 Latency
 =======
 
-=============================================================  =========================
-path                                                           cycles
-=============================================================  =========================
-sof beat seen (``mac_ready_o`` low) to /S/ on ``xgmii_txd_o``  3 (slot, s1, s2 + output)
-beat taken to its octets on the line, offset 0                 3
-beat taken to its octets on the line, offset 4                 3 (lanes 0-3), 4 (4-7)
-last beat taken to its FCS on the line                         3 (4 for a spill)
-``rs_tx_rf_i`` to the first remote fault word                  2 (in an idle word)
-``fc_pause_i`` high to a data frame of its class held          96 (pause reaction time)
-start slot to ``evt_sfd_o`` (offset 0)                         3 (4 at offset 4)
-start slot to ``evt_sof_o`` (s1 preamble slot)                 1
-``evt_sof_o`` to the egress time needed on ``tx_time_*_i``     3 (with beat 2 in s1)
-one-step rewrite (correctionField, originTimestamp)            0 (combinational in s1)
+==============================================================  =========================
+path                                                            cycles
+==============================================================  =========================
+sof beat seen (``mac_ready_o`` low) to /S/ on ``xgmii_txd_o``   3 (slot, s1, s2 + output)
+beat taken to its octets on the line, offset 0                  3
+beat taken to its octets on the line, offset 4                  3 (lanes 0-3), 4 (4-7)
+last beat taken to its FCS on the line                          3 (4 for a spill)
+``rs_tx_rf_i`` to the first remote fault word                   2 (in an idle word)
+``fc_pause_i`` high to a data frame of its class held           96 (pause reaction time)
+start slot to ``evt_sfd_o`` (offset 0)                          3 (4 at offset 4)
+start slot to ``evt_sof_o`` (s1 preamble slot)                  1
+``evt_sof_o`` to the egress time needed on ``tx_time_*_i``      3 (with beat 2 in s1)
+one-step rewrite (correctionField, originTimestamp)             0 (combinational in s1)
 last slot to ``evt_tx_end_o`` (the /T/ word on the output)      3 to 5
 discarded CONT's first beat taken to its lost ``evt_tx_end_o``  3
-``cfg_*``, ``rs_tx_*`` sampling                                1 register
-=============================================================  =========================
+``cfg_*``, ``rs_tx_*`` sampling                                 1 register
+==============================================================  =========================
 
 The 3-cycle framer row of the latency budget in the architecture specification holds.
 

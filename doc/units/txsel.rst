@@ -193,7 +193,7 @@ schedule: a function of the time, in phase with the list's base time (a base tim
 past, any number of cycles back, works the same). The change time sequence
 (``vg_txsel_cct``) runs in its anchor mode on the time T sampled one cycle after the step,
 the running list's own AdminBaseTime B (kept with the list from its switch) and its
-OperCycleTime: it forms D = |T - B| (shift-and-add multiply of the seconds by 10^9, 30
+OperCycleTime: it forms D = \|T - B| (shift-and-add multiply of the seconds by 10^9, 30
 cycles), R = D mod cycle (restoring division, 64 cycles) and the cycle start S = T - R (B
 before T) or T - (cycle - R) mod cycle (B after T), 98 to 100 cycles in all. No divide or
 modulo operator; one 64-bit add or 31-bit subtract per cycle. Meanwhile the schedule runs
@@ -538,63 +538,64 @@ hold request equal the model's within 4 cycles, and, at every pop, that the clas
 is open in the model for the frame's whole time on the modelled line and that no
 preemptable class is popped while the model holds.
 
-================  ==========================================================================
-test              what
-================  ==========================================================================
-txsel_gates       random lists of 2..8 entries (cycle shorter or longer than the list),
-                  base time in the future, random traffic with preemptable classes and
-                  engine backpressure; admin and operational lists read back
-txsel_switch      three changes: base in the future; base in the past (next whole cycle,
-                  ConfigChangeError) with the cycle in progress cut; a change 500 ns after a
-                  cycle start with a 2000 ns extension (cycle extended); ConfigPending,
-                  ConfigChangeTime, switch events
-txsel_guard       frames that just fit a 1000 ns window (2740 bytes) and that can never fit
-                  it (2910 bytes), the latter held until a 2000 ns window; the same for a
-                  4000 ns window of another class; no overrun
-txsel_cbs         two shapers (25 % and 10 % of 25G) with an unshaped class below; rates
-                  measured on the modelled line over 200 frames each
-txsel_hold        Set-And-Hold-MAC / Set-And-Release-MAC with preemptable classes
-txsel_reset       reset under traffic with a schedule running and a change pending; cleared
-                  state and admin list, then a new list against the model
-txsel_step        PTP time stepped forward by 1000 s and back by 50 us under a schedule: it
-                  re-anchors at once (no change pending, one re-anchor event per step) and
-                  is the model's schedule again 1 us after the step
-txsel_overrun     the modelled line stalls 1200 ns late in a window: TAS_OVERRUNS and the
-                  events equal the gate closes on a frame in the line model
-txsel_rate        line utilisation of back-to-back frames (64, 1518, 9000 bytes) without a
-                  schedule and with an all-open one: at least 99 %
-txsel_guard_span  windows of 4 entries (class 3, other classes opening and closing beside
-                  it) and across the cycle end (class 2, last entry and entry 0): frames
-                  that fit only in the whole window are sent, frames that need more never
-txsel_cbs_gate    shaper at 25 % on a class whose gate is open half of each cycle: its rate
-                  over 20 whole cycles is within 1 % of operIdleSlope
-txsel_gates_10g   txsel_gates at 10G
-txsel_cbs_10g     txsel_cbs at 10G (25 % and 10 % of 10G)
-txsel_guard_10g   txsel_guard at 10G, every interval 2.5 times longer (same octets)
-txsel_sp_gates    txsel_gates in the sensor-port parameters (2 classes, 8 entries, 1
-                  shaper) at 10G
-txsel_sp_cbs      one shaper on class 1 at 25 % of 10G, class 0 unshaped, sensor-port
-txsel_guard_span_10g, txsel_cbs_gate_10g, txsel_sp_cbs_gate
-                  the same at 10G, and txsel_cbs_gate in the sensor-port parameters
-txsel_prio        strict priority across pops: frames of a higher and a lower class of one
-                  engine queued with ``cfg_tx_en_i`` low (three 60-octet frames over one,
-                  and 20 frames of 1 to 64 octets on each of two random classes), then
-                  released onto an idle line: every frame of the higher class is popped
-                  first; both engines, without a schedule and with an all-open one
-                  (``_10g``, ``txsel_sp_prio``: at 10G and in the sensor-port parameters)
-txsel_window      ``TAS_CHANGE_*`` read 0 after reset from a random initial state; list
-                  window writes with random data and every PSTRB pattern on both words of
-                  random entries read back as a copy in the bench that changes only the
-                  strobed bytes (``txsel_sp_window``: sensor-port)
+=====================  ==========================================================================
+test                   what
+=====================  ==========================================================================
+txsel_gates            random lists of 2..8 entries (cycle shorter or longer than the list),
+                       base time in the future, random traffic with preemptable classes and
+                       engine backpressure; admin and operational lists read back
+txsel_switch           three changes: base in the future; base in the past (next whole cycle,
+                       ConfigChangeError) with the cycle in progress cut; a change 500 ns after a
+                       cycle start with a 2000 ns extension (cycle extended); ConfigPending,
+                       ConfigChangeTime, switch events
+txsel_guard            frames that just fit a 1000 ns window (2740 bytes) and that can never fit
+                       it (2910 bytes), the latter held until a 2000 ns window; the same for a
+                       4000 ns window of another class; no overrun
+txsel_cbs              two shapers (25 % and 10 % of 25G) with an unshaped class below; rates
+                       measured on the modelled line over 200 frames each
+txsel_hold             Set-And-Hold-MAC / Set-And-Release-MAC with preemptable classes
+txsel_reset            reset under traffic with a schedule running and a change pending; cleared
+                       state and admin list, then a new list against the model
+txsel_step             PTP time stepped forward by 1000 s and back by 50 us under a schedule: it
+                       re-anchors at once (no change pending, one re-anchor event per step) and
+                       is the model's schedule again 1 us after the step
+txsel_overrun          the modelled line stalls 1200 ns late in a window: TAS_OVERRUNS and the
+                       events equal the gate closes on a frame in the line model
+txsel_rate             line utilisation of back-to-back frames (64, 1518, 9000 bytes) without a
+                       schedule and with an all-open one: at least 99 %
+txsel_guard_span       windows of 4 entries (class 3, other classes opening and closing beside
+                       it) and across the cycle end (class 2, last entry and entry 0): frames
+                       that fit only in the whole window are sent, frames that need more never
+txsel_cbs_gate         shaper at 25 % on a class whose gate is open half of each cycle: its rate
+                       over 20 whole cycles is within 1 % of operIdleSlope
+txsel_gates_10g        txsel_gates at 10G
+txsel_cbs_10g          txsel_cbs at 10G (25 % and 10 % of 10G)
+txsel_guard_10g        txsel_guard at 10G, every interval 2.5 times longer (same octets)
+txsel_sp_gates         txsel_gates in the sensor-port parameters (2 classes, 8 entries, 1
+                       shaper) at 10G
+txsel_sp_cbs           one shaper on class 1 at 25 % of 10G, class 0 unshaped, sensor-port
+txsel_guard_span_10g,  the same at 10G, and txsel_cbs_gate in the sensor-port parameters
+txsel_cbs_gate_10g,
+txsel_sp_cbs_gate
+txsel_prio             strict priority across pops: frames of a higher and a lower class of one
+                       engine queued with ``cfg_tx_en_i`` low (three 60-octet frames over one,
+                       and 20 frames of 1 to 64 octets on each of two random classes), then
+                       released onto an idle line: every frame of the higher class is popped
+                       first; both engines, without a schedule and with an all-open one
+                       (``_10g``, ``txsel_sp_prio``: at 10G and in the sensor-port parameters)
+txsel_window           ``TAS_CHANGE_*`` read 0 after reset from a random initial state; list
+                       window writes with random data and every PSTRB pattern on both words of
+                       random entries read back as a copy in the bench that changes only the
+                       strobed bytes (``txsel_sp_window``: sensor-port)
 txsel_guard_drift
-                  the guard band's line model under a preemptable stream, with the MAC
-                  merge line model cutting frames: after 24 cycles of back-to-back
-                  600-octet preemptable frames, the express window after the stream (line
-                  idle) still takes its 100-octet frame; with class 0 alone, the line is
-                  idle before each close of class 0 for at most one frame with its
-                  allowance, the 67 octets of age, two allowances and 64 octets (``_10g``,
-                  ``txsel_sp_guard_drift``)
-================  ==========================================================================
+                       the guard band's line model under a preemptable stream, with the MAC
+                       merge line model cutting frames: after 24 cycles of back-to-back
+                       600-octet preemptable frames, the express window after the stream (line
+                       idle) still takes its 100-octet frame; with class 0 alone, the line is
+                       idle before each close of class 0 for at most one frame with its
+                       allowance, the 67 octets of age, two allowances and 64 octets (``_10g``,
+                       ``txsel_sp_guard_drift``)
+=====================  ==========================================================================
 
 Measured (``make test-txsel_cbs``), with the credit falling at sendSlope on the line:
 class 6 at idleslope 6,250,000 kbit/s sends 781,307,584 octets/s on the modelled line
