@@ -59,11 +59,11 @@ define run_test
 	else echo "FAIL $(1)" | tee $(BUILD)/results/$(1); tail -n 5 $(BUILD)/logs/$(1).log; fi
 endef
 .PHONY: all lint lint-verilator lint-slang lint-format elab test sim formal synth pnr \
-        clean regs regs-check help
+        clean regs regs-check docs-check help
 all: lint elab test
 
 help:
-	@echo "make lint | elab | test | sim | formal | regs | regs-check | synth | clean"
+	@echo "make lint | elab | test | sim | formal | regs | regs-check | docs-check | synth | clean"
 	@echo "make COVERAGE=1 test; make coverage"
 
 # ---- coverage switch -------------------------------------------------------------------
@@ -122,6 +122,18 @@ lint-format:
 	@bad=0; for f in $(FMT_SRCS); do \
 	  $(VERIBLE) --flagfile=lint/verible_format.flags --verify $$f >/dev/null 2>&1 || \
 	    { echo "not formatted: $$f"; bad=1; }; \
+	done; exit $$bad
+
+# ---- documents check ------------------------------------------------------------------
+# docutils (pinned in doc/requirements.txt) parses every document; any warning or error
+# (report level 2 and up) fails, named by file and line. A missing docutils fails too.
+DOC_SRCS := $(sort $(wildcard doc/*.rst doc/units/*.rst))
+docs-check:
+	@python3 -c "import docutils" || { echo "missing python package: docutils"; false; }
+	@echo "docutils check: $(words $(DOC_SRCS)) files"
+	@bad=0; for f in $(DOC_SRCS); do \
+	  python3 -m docutils --input-encoding=utf-8 --report=2 --halt=5 --exit-status=2 \
+	    $$f /dev/null || { echo "docutils warnings or errors: $$f"; bad=1; }; \
 	done; exit $$bad
 
 # ---- elaboration check ----------------------------------------------------------------
