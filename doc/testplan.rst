@@ -2340,34 +2340,8 @@ other rate and the clocks' rate again; after each call RATE_CTRL.RATE, BER_TIMER
 (VG_MAC_EINVAL, nothing changes). Then the PTP clock advances by the nominal period per
 core cycle over a random 4,000 to 20,000 cycles.
 
-==============================  ==================================================================
-test                            result (this tree)
-==============================  ==================================================================
-top_gw10/sp10_fc_pause_held     fail: (a) a frame starts about 1,530 cycles after the PAUSE, 1,670
-                                before its end, once the quiesce is denied at the limit (2 of 8
-                                trials on both); (b) 623 cycles after, 2,577 before the end, after
-                                TX_EN (gateway 3 of 5); (c) the same for the PFC class (sensor-port
-                                1 of 6); 25 and 23 s
-top_sp10/gw10_tas_guard_stream  fail: an express frame waits through its window on an idle line
-                                with 744 octets to the close (fit needs about 500) and leaves 750
-                                to 870 cycles after the close (sensor-port 1 of 9 such frames,
-                                gateway 3 of 5); frame-window checker clean; 20 s each
-top_gw10/sp10_mm_rx_cut         fail: pMAC etherStatsOctets +1501 for the 1512-octet frame in two
-                                fragments, +1456 for the 1459-octet START, at every maximum of the
-                                sweep short by 8 to 34 octets per phase, frames in the wrong size
-                                bin; the eMAC bank (express) matches; 42 and 41 s
-top_gw10/sp10_regs_reset        fail: TAS_CHANGE_NS/_SEC_LO/_SEC_HI random after reset and not
-                                cleared by a second reset after a ConfigChange; TAS_STATUS.GATES
-                                reads 0xFF (sensor-port 0x03), the gates open with no schedule,
-                                against the map's reset 0; TAS_GCL_GATES 0x023 reads 0x123, the
-                                window takes the whole word whatever PSTRB (PSTRB 0000 too, on
-                                TAS_GCL_TIME as well); 7 and 5 s
-top_gw10/gw25_drv_rate          fail: vg_mac_set_rate(0) writes nothing (RATE_CTRL 1, BER_TIMER
-                                48828, PTP_INCR_NS 2), vg_mac_set_rate(1) returns VG_MAC_EINVAL;
-                                at 10G the PTP clock advances 15,020 ns in 5,867 cycles (40 %);
-                                1 and 2 s
-top_sp10_drv_rate               pass (1 s)
-==============================  ==================================================================
+Each of these tests failed on the design before the mend of the rule it checks; all pass
+on this tree (``make test``).
 
 Priority after short frames, error tails, stored-frame gaps and open-frame discards
 ===================================================================================
@@ -2422,19 +2396,6 @@ top_sp10_ptp_errcpl_open     10G           of 200..400 octets with a time-stamp 
                                            per good frame (code 0, line order), no other
 ===========================  ============  ======================================================
 
-Results on this tree (wall time per run on a shared machine in brackets):
-
-* ``top_*_prio_short`` fail (2.6 to 4.2 s): round 0 leaves as 7, 0, 7, 7 (sensor-port
-  1, 0, 1, 1); in the random rounds 6 to 8 lower-class frames leave before the last
-  higher-class frame.
-* ``top_*_ct_err_tail`` fail (4.7 to 6.6 s): the B frame waiting behind an aborted frame
-  loses its start (an error block, then its data blocks, at the scrambler input) and
-  never arrives, in 19 of 48 cases at gateway 10G, 12 at 25G and 17 on the sensor-port;
-  the counters match the model.
-* ``top_*_ptp_errcpl_open`` fail (6.0 to 7.1 s): none of the 12 aborted open frames gets
-  a completion; the good frames' completions come.
-* ``top_sp10_mm_store_gap`` fails (seed 912; 8 of 12 seeds tried fail): the
-  preemptable queue engine leaves a gap inside a stored frame and ``vg_txq_eng_chk``
-  a_no_gap stops the run in the third round (21.4 us); the first round, the list's own
-  lengths with no idle host cycles, passes here. ``top_gw10_mm_store_gap`` and
-  ``top_gw25_mm_store_gap`` pass (8.3 to 8.6 s; seeds 808, 809 and three more each).
+Each of these tests, except ``top_gw10_mm_store_gap`` and ``top_gw25_mm_store_gap`` (the
+gateway's 256-octet cells never showed the stored-frame gap), failed on the design before
+the mend of the rule it checks; all pass on this tree (``make test``).

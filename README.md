@@ -49,7 +49,8 @@ map (generated), the integration guide and the test plan.
 make sim     # gateway at 25G clocks in SerDes loopback; prints the measured throughput
 make test    # every self-checking unit and top-level test
 make lint    # Verilator -Wall and slang on both configurations, Verible format check
-make elab    # Yosys elaboration check on both configurations
+make elab    # Yosys elaboration check on both configurations, synchronizer inputs from flops
+make docs-check   # every document under doc/ parses with docutils without a warning
 make formal  # SymbiYosys proofs of common control blocks and the free-cell list
 make regs    # regenerates the register constants, C header, IP-XACT, register page and test table
 make synth   # both configurations synthesized onto ASAP7, cells per unit, slack at the slow corner
@@ -67,8 +68,10 @@ Tools: Verilator 5.052, slang 11, Yosys 0.69 with read_slang, Verible, SymbiYosy
 with Scapy 2.8.0, zlib (Debian zlib1g-dev), ccache (Debian; every Verilator build compiles
 through it where it is installed); for the register map (`sw/regmap/vg_regs.rdl`,
 SystemRDL) systemrdl-compiler 1.33.0, peakrdl-cheader 1.1.0 and peakrdl-ipxact 3.5.0
-(`sw/regmap/requirements.txt`). `.ci/run` installs the packages, checks that the generated
-register files are up to date and that the driver compiles (`make regs-check`), and runs
+(`sw/regmap/requirements.txt`); for the documents check docutils 0.19
+(`doc/requirements.txt`). `.ci/run` installs the packages, checks that the generated
+register files are up to date and that the driver compiles (`make regs-check`), that the
+documents parse (`make docs-check`), and runs
 lint, elab, the formal proofs, the test suite once with code coverage
 (`make COVERAGE=1 test`: the test command), the coverage report and the mutant campaign;
 it runs in a fresh clone with an empty HOME.
@@ -80,18 +83,23 @@ What works, each exercised by the tests named in the test plan:
 - Host TX AXI4-Stream (128 or 64 bits, TDEST = class, TUSER = timestamp request and ID)
   through an asynchronous FIFO into eight (two) per-class queues of a shared packet buffer
   on one-port SRAM: cell allocation from a linked free list with one time-shared link-table
-  read port, per-queue frame lists, descriptors, store-and-forward, TREADY back-pressure.
+  read port, per-queue frame lists, descriptors, store-and-forward, TREADY back-pressure;
+  each engine sends a stored frame without a gap whatever the cell size and the other
+  engine's and the pops' use of the link port (the second cell's link comes with the pop,
+  an engine's link fetch goes before a pop).
   Frames over the maximum length or the class's maximum SDU, with TKEEP holes, empty TKEEP
   or a TDEST beyond the classes are discarded whole, counted and raise an interrupt cause.
 - Cut-through for express classes (per-class enable and start threshold): a frame opens to
   its queue after its first words, the read engine follows the writer, and a host stall
   that starves the line or a host error after the frame opened ends it on the line with
-  /E/ and a bad FCS, counted, with its cells freed.
+  /E/ and a bad FCS, counted, with its cells freed; an open frame aborted before any engine
+  popped it leaves its queue and, when it requested a time stamp, completes with code 1.
 - Per-class admission in cells on TX and RX: quota and reserve registers; on TX a class
   without room for one maximum frame either holds the host port or discards whole frames
   (per class), and `s_axis_tx_class_ready_o` shows each class's room in the host domain.
   The buffer checks after every top-level test that every cell is free again.
-- Strict priority selection with express and preemptable dequeue engines; 802.1Qbv gate
+- Strict priority selection with express and preemptable dequeue engines (a popped class
+  blocks the classes below it until its queue status shows its next frame); 802.1Qbv gate
   control list (admin and operational copies in RAM, switch at the first cycle start at or
   after the admin base time, base time in the past, cycle-time extension, ConfigPending,
   ConfigChangeTime, ConfigChangeError, Set-And-Hold-MAC and Set-And-Release-MAC), time kept
@@ -107,7 +115,8 @@ What works, each exercised by the tests named in the test plan:
   credit falls at sendSlope while the class's frame is on the line and rises at idleSlope
   while it waits, hiCredit and loCredit applied to that curve) with idleSlope scaled by
   OperCycleTime / GateOpenTime while a schedule runs, per-class transmission overruns,
-  class pause from flow control.
+  class pause from flow control; the guard band's line model takes back a preemptable
+  frame's fragment allowance at its end on the line when it was not cut.
 - IEEE 802.3br MAC merge on transmit: fragments cut at the merge input (SMD-S/SMD-C, frame
   and fragment counts, minimum fragment by addFragSize, no preemption before the minimum
   or when the rest would be under the minimum final fragment), mCRC, verify/respond in
@@ -115,12 +124,17 @@ What works, each exercised by the tests named in the test plan:
   holdAdvance and releaseAdvance per rate and addFragSize (`MM_HOLD_ADVANCE`,
   `MM_RELEASE_ADVANCE`, in ns); verification restarts on a link failure (IEEE 802.3
   Clause 99 verify state diagram), preemptable frames going out as normal frames until it
-  succeeds again, counted.
+  succeeds again, counted; a data frame popped before a PAUSE or PFC took effect and held
+  afterwards (quiesce hold, the other engine's frame, `MAC_CTRL.TX_EN` low) does not start
+  inside the pause: the merge and the framer hold it once its class has been paused for
+  64 and 96 core cycles.
 - TX framer: preamble and SFD or SMD, padding to 60 octets, 64-bit parallel CRC-32 (one
   8-octet network and a 4/2/1-octet cascade for the last beat, shared with the RX MAC)
   that continues across a preempted frame's fragments from a second CRC state register,
   deficit idle count with an average gap
-  of 12 octets, /E/ on errored frames, remote-fault and idle signalling.
+  of 12 octets, /E/ on errored frames (the next frame never starts in the word after a
+  word that holds /E/, which the PCS would send as an error block), remote-fault and idle
+  signalling.
 - PCS transmit and receive after the Clause 49 material: every block format, scrambler,
   gearboxes, block lock, BER monitor (hi_ber set by the 16th invalid header of a window
   and cleared at the end of every window with fewer, whatever its last header, as the
@@ -136,7 +150,8 @@ What works, each exercised by the tests named in the test plan:
   respond events to the transmit merge, maximum length with an 802.1Q tag, runt, oversize
   and jabber: a frame over the maximum is delivered up to the maximum (never FCS-stripped)
   while its CRC runs to its end on the line, so its status and frame record carry the FCS
-  over every octet received, and it counts as aFrameTooLongErrors; etherStatsOversizePkts
+  over every octet received, and it counts as aFrameTooLongErrors (a preemptable frame cut
+  at the maximum is recorded with all its octets, as an express one); etherStatsOversizePkts
   and etherStatsJabbers count frames over 1518 octets (RFC 2819) whatever the configured
   maximum or tag, etherStatsUndersizePkts only runts that are otherwise well formed;
   PAUSE/PFC decoded on both the express and the preemptable context; an open reassembly
@@ -201,7 +216,9 @@ What works, each exercised by the tests named in the test plan:
   (no valid bit).
 - APB4 register block described in SystemRDL (C header and IP-XACT generated by PeakRDL),
   PSTRB (a write selecting part of a field that spans several byte lanes answers PSLVERR
-  and changes nothing), PSLVERR on every undefined or locked address, `FEATURES` bits,
+  and changes nothing; a gate control list window write changes only its strobed lanes),
+  PSLVERR on every undefined or locked address, every register with a reset value in the
+  map reading it after reset, `FEATURES` bits,
   `CONFIG` and `CONFIG2` (classes, buffers, shapers, gate-list depth, cell size), `VERSION`,
   one rate select `RATE_CTRL.RATE` from which the BER timer, the MAC merge millisecond, the
   selector's line rate and the PTP increment take their values (each register an override
@@ -212,8 +229,8 @@ What works, each exercised by the tests named in the test plan:
   near-end loopback; a driver (`sw/vg_mac_drv.c`) with calls for the
   rate, the queue manager's classes, the MAC merge (the `ethtool --set-mm` knobs), the PTP
   clock operations and time-stamp modes, the Qbv schedule, the shapers, pause and PFC
-  (`ethtool -A`, dcb pfc), the statistics window; one top-level test runs the driver's
-  own accessors through DPI-C.
+  (`ethtool -A`, dcb pfc), the statistics window; top-level tests run the driver's own
+  accessors and its init and rate calls through DPI-C.
 - Sign-off hardening: PMA resets and the loopback hold reach the core sides of the PCS
   crossings synchronously; a stopped RX PMA clock is reported (status bit, interrupt
   cause); the PCS counters clear on a PMA reset or a loopback switch; crossing paths carry
@@ -225,7 +242,9 @@ What works, each exercised by the tests named in the test plan:
   bank of four or more flops that load on one enable through the platform's integrated
   clock gate, checked equivalent on the TX MAC merge (`make equiv-icg`); the clock gate
   cell has a scan enable beside the static test mode, and in test mode the reset
-  synchronizers pass the reset inputs through; a parameter out of range stops synthesis.
+  synchronizers pass the reset inputs through; a parameter out of range stops synthesis;
+  every synchronizer's data input comes straight from a flop of its source domain, which
+  `make elab` checks on the flattened design.
 
 ## Measured results
 
