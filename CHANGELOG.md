@@ -52,6 +52,17 @@ tree prepares. What the tree has:
 - MAC merge verification restarts on a link failure.
 - Statistics: per-class transmission overruns and maximum-SDU drops, verification
   restarts, reassembly closes, schedule re-anchors.
+- Strict priority holds across a pop: a lower class no longer leaves between frames of a
+  higher class after a short frame.
+- The guard band takes back a preemptable frame's unused fragment allowance at its end on
+  the line, so express windows after a preemptable stream are no longer refused.
+- A data frame popped before a PAUSE or PFC took effect and held afterwards (quiesce hold,
+  the other engine's frame, `MAC_CTRL.TX_EN` low) no longer starts inside the pause.
+- The framer never starts a frame in the word after a word that holds /E/: the frame
+  queued behind a frame that ends in error is no longer lost as an error block.
+- The queue engines send a stored frame without a gap on the sensor-port's 64-octet cells
+  too (the second cell's link comes with the pop).
+- An open cut-through frame aborted before any engine popped it completes with code 1.
 
 ### Time, statistics and power
 - Time-stamp unit: PTP clock with set, adjust and frequency trim, PPS or periodic output,
@@ -88,6 +99,14 @@ tree prepares. What the tree has:
   PSLVERR and changes nothing (every such field of the map, from the register map source).
 - A write-one-to-clear of an interrupt cause in the same cycle as a new event of that
   cause leaves the cause set.
+- A gate control list window write changes only the byte lanes its PSTRB selects;
+  `TAS_CHANGE_NS`, `TAS_CHANGE_SEC_LO/HI` and `STAT_DATA_HI` read 0 after reset;
+  `TAS_STATUS.GATES` resets to every gate open (0x0000FF00 on the gateway, 0x00000300 on
+  the sensor-port).
+- The RX frame record of a preemptable frame cut at the maximum length counts all its
+  octets (etherStatsOctets and the size histogram of the pMAC bank).
+- `vg_mac_init` takes the 25G capability from `CONFIG`: on the gateway
+  `vg_mac_set_rate` sets 10G and 25G.
 - `CONFIG` and `CONFIG2` report the instance parameters a driver needs: classes, host bus
   width, rates, buffer sizes, shapers, gate control list depth and cell size.
 - C driver `sw/vg_mac_drv.c` with calls for initialization, filters, loopback, interrupts,
@@ -102,3 +121,7 @@ tree prepares. What the tree has:
   model, bound assertion checkers, formal proofs of the common control blocks, code and
   functional coverage, and a mutant campaign; lint (Verilator, slang, Verible) and a Yosys
   elaboration check; synthesis and per-unit layout flows for ASAP7.
+- Every synchronizer's data input comes straight from a flop (the quiesce stop and the
+  loopback signal detect now do); `make elab` checks it. Every port of the block and of
+  each unit has maximum and minimum delays, and the flow fails on a port without one.
+- `make docs-check`: every document parses with docutils without a warning.
