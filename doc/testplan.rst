@@ -1370,6 +1370,13 @@ stat_clear           the snapshot before any snapshot reads zero; clear-all keep
                      every counter, then zero; length-error discards counted while
                      cfg_len_chk_drop_i; reset with updates in flight, then counting
                      resumes exactly
+stat_port_evt        the port event vector (``stat_pevt_i``: port 22, 23, 24), the    pass
+                     selector's overruns (class 32 + c) and the maximum-SDU discards
+                     (TX queue reason 5: class 40 + c, not the port bank): one event
+                     at a time with the unit idle before each, then all of them and
+                     every class in one cycle, then 6,000 cycles of full-rate
+                     traffic with them at random; after each phase every counter,
+                     live and from a snapshot, exactly equal to the model
 ===================  ===============================================================  ======
 
 Checkers (``dv/assert/stat``): window request and answer (one at a time, answered within

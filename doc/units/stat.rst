@@ -383,10 +383,12 @@ error tests ``top_gw25_rx_errors``, ``top_gw10_rx_errors``, ``top_gw10_rx_os``,
 ``top_gw10_len_check``, ``top_gw10_mm_rx_errors``, the PCS tests ``top_gw10_ber``,
 ``top_gw10_lock``, ``top_gw10_pcs_loopback`` and the four PMA reset tests (their
 PCS_LOCK_LOSS expectation corrected: it read 0 only through the wrapped difference): all
-pass. The new counters (overruns, max-SDU drops, port events) and the 1518-octet RFC 2819
-rule have no test in the suite yet (their producers are not in this tree; a development
-smoke run of the unit, not kept, counted 50 coincident pulses of each port event, the
-overruns and max-SDU drops per class, and a jumbo frame as OK and oversize).
+pass. The unit test ``stat_port_evt`` drives the port event vector, the overruns and the
+maximum-SDU discards (single, coincident and under full-rate traffic) and checks every
+counter against ``stat_model``; it passes, and fails with the TAS_RESTEP and
+MM_VERIFY_RESTART lanes swapped or the reassembly-close lane tied to 0. The 1518-octet
+RFC 2819 rule has no unit test (a development smoke run of the unit, not kept, counted a
+jumbo frame as OK and oversize).
 
 Known weaknesses:
 
@@ -414,8 +416,9 @@ Known weaknesses:
   ``CTRL`` flag (a flag on ``stat_rxq_*`` would close it).
 * Port events and overruns reach the unit only while it is clocked: a gated unit that
   sends one must have its ``sts_idle_o`` low in the cycle before (the statistics unit
-  depends on every unit). The producers of ``stat_pevt_i`` and ``stat_ovr_*`` are not in
-  this tree yet (tied to 0 at the top level), so that contract is not checked for them.
+  depends on every unit). No assertion checks that contract for the producers of
+  ``stat_pevt_i`` and ``stat_ovr_*``; the top-level reassembly test with gating and a
+  quiesce (``top_*_mm_reasm_qsc``) counts every close.
 * The RX MAC's own 32-bit frame counters (``cnt_rx_*_o``, ``vg_rxmac_cnt``) are still in
   the unit for its unit tests (they also count bad starts and frames without octets,
   which have no frame record); they are no longer in the register map.

@@ -35,3 +35,10 @@ TEST_NAMES += stat_snap_read
 .PHONY: test-stat_snap_read
 test-stat_snap_read: $(STAT_BIN)
 	$(call run_test,stat_snap_read,$(call stat_run,stat_snap_read,1203))
+# stat_port_evt: the port event vector, the selector's overruns and the maximum-SDU
+# discards (reason 5), single, coincident and under full-rate traffic.
+STAT_TESTS += stat_port_evt
+TEST_NAMES += stat_port_evt
+.PHONY: test-stat_port_evt
+test-stat_port_evt: $(STAT_BIN)
+	$(call run_test,stat_port_evt,$(call stat_run,stat_port_evt,1204))

@@ -35,6 +35,11 @@ interface stat_if;
   logic               txq_valid;
   logic        [ 2:0] txq_cls;
   logic        [ 2:0] txq_reason;
+  // transmission overrun of a class (selector) and the port events [0] verification
+  // restart, [1] reassembly closed, [2] schedule re-anchor
+  logic               ovr_valid;
+  logic        [ 2:0] ovr_cls;
+  logic        [ 2:0] pevt;
   // events: [0] assembly error, [1] SMD error, [2] assembly OK, [3] fragment received,
   // [4] fragment sent, [5] hold, [6] idle inserted, [7] idle deleted
   logic        [ 7:0] evt;

@@ -124,8 +124,21 @@ class stat_model;
     end
   endfunction
 
-  function void txq_rec(int unsigned reason, int unsigned cyc);
-    add(192 + reason, 1, cyc);
+  // Reasons 0..4 count in the port bank, reason 5 (maximum SDU) in the class bank.
+  function void txq_rec(int unsigned reason, int unsigned cls, int unsigned cyc);
+    if (reason == 5) add(128 + 40 + cls, 1, cyc);
+    else add(192 + reason, 1, cyc);
+  endfunction
+
+  // TransmissionOverrun of class cls: class bank n 32 + c.
+  function void overrun(int unsigned cls, int unsigned cyc);
+    add(128 + 32 + cls, 1, cyc);
+  endfunction
+
+  // Port event vector bit b: port n 22 (verification restart), 23 (reassembly closed),
+  // 24 (schedule re-anchor).
+  function void port_event(int unsigned b, int unsigned cyc);
+    add(192 + 22 + b, 1, cyc);
   endfunction
 
   // Events in stat_if order: port n 14..19, then 20 and 21.
@@ -142,7 +155,7 @@ class stat_model;
     int bank = idx / 64;
     int n = idx % 64;
     if (bank < 2) return n < 38;
-    if (bank == 2) return n < 32;
-    return n < 22;
+    if (bank == 2) return n < 48;
+    return n < 25;
   endfunction
 endclass

@@ -9,4 +9,5 @@ package stat_pkg;
   `include "stat_test_rate.svh"
   `include "stat_test_clear.svh"
   `include "stat_test_snap_read.svh"
+  `include "stat_test_port_evt.svh"
 endpackage

@@ -1,24 +1,28 @@
 // stat_traffic: drives the records and events of vg_stat_top at the highest rate the
 // architecture allows: a TX, an RX and an RX queue record every GAP cycles (8, or 8..11
 // when jitter is on), a TX queue discard in up to every other cycle, merge and rate
-// adapter events and PCS count steps at random; every input goes to the model in the
-// cycle it is driven.
+// adapter events and PCS count steps at random; with port_evt also maximum-SDU discards
+// (reason 5), the selector's overruns and the port event pulses; every input goes to the
+// model in the cycle it is driven.
 class stat_traffic;
   virtual stat_if vif;
   stat_model      model;
   bit             running;
   bit             jitter;
+  bit             port_evt;  // also overruns, port events and reason 5 discards
   int unsigned    n_tx;
   int unsigned    n_rx;
   int unsigned    n_rxq;
   int unsigned    n_txq;
   int unsigned    n_evt;
+  int unsigned    n_pevt;
 
   function new(virtual stat_if v, stat_model m);
-    vif     = v;
-    model   = m;
-    running = 1'b0;
-    jitter  = 1'b1;
+    vif      = v;
+    model    = m;
+    running  = 1'b0;
+    jitter   = 1'b1;
+    port_evt = 1'b0;
   endfunction
 
   function void idle_inputs();
@@ -27,6 +31,8 @@ class stat_traffic;
     vif.rxq_valid = 1'b0;
     vif.txq_valid = 1'b0;
     vif.evt       = '0;
+    vif.ovr_valid = 1'b0;
+    vif.pevt      = '0;
   endfunction
 
   function int unsigned gap();
@@ -78,8 +84,8 @@ class stat_traffic;
       if ($urandom % 2 == 0) begin
         vif.txq_valid  = 1'b1;
         vif.txq_cls    = 3'($urandom);
-        vif.txq_reason = 3'($urandom % 5);
-        model.txq_rec(vif.txq_reason, vif.cyc);
+        vif.txq_reason = 3'($urandom % (port_evt ? 6 : 5));
+        model.txq_rec(vif.txq_reason, vif.txq_cls, vif.cyc);
         n_txq++;
       end
       for (int e = 0; e < 8; e++) begin
@@ -94,6 +100,20 @@ class stat_traffic;
           int unsigned step = 1 + $urandom % 3;
           vif.pcs_cnt[l] = vif.pcs_cnt[l] + step;
           model.pcs_inc(l, step, vif.cyc);
+        end
+      end
+      if (port_evt) begin
+        if ($urandom % 4 == 0) begin
+          vif.ovr_valid = 1'b1;
+          vif.ovr_cls   = 3'($urandom);
+          model.overrun(vif.ovr_cls, vif.cyc);
+        end
+        for (int b = 0; b < 3; b++) begin
+          if ($urandom % 8 == 0) begin
+            vif.pevt[b] = 1'b1;
+            model.port_event(b, vif.cyc);
+            n_pevt++;
+          end
         end
       end
       t_tx--;

@@ -49,9 +49,9 @@ module tb_stat;
       .stat_txq_valid_i  (vif.txq_valid),
       .stat_txq_cls_i    (vif.txq_cls),
       .stat_txq_reason_i (vif.txq_reason),
-      .stat_ovr_valid_i  (1'b0),
-      .stat_ovr_class_i  (3'd0),
-      .stat_pevt_i       (3'd0),
+      .stat_ovr_valid_i  (vif.ovr_valid),
+      .stat_ovr_class_i  (vif.ovr_cls),
+      .stat_pevt_i       (vif.pevt),
       .evt_mm_assy_err_i ({1'b0, vif.evt[0]}),
       .evt_mm_smd_err_i  ({1'b0, vif.evt[1]}),
       .evt_mm_assy_ok_i  (vif.evt[2]),
@@ -85,6 +85,11 @@ module tb_stat;
         stat_test_snap_read s;
         s = new(vif);
         t = s;
+      end
+      "stat_port_evt": begin
+        stat_test_port_evt p;
+        p = new(vif);
+        t = p;
       end
       default: begin
         $display("FAIL %s: unknown test", name);
