@@ -53,6 +53,9 @@ class vg_stat_model;
   localparam int CLS_TX_OCTETS = 1;
   localparam int CLS_RX_FRAMES = 2;
   localparam int CLS_RX_OCTETS = 3;
+  localparam int CLS_TX_OVERRUN = 32;  // + c: TransmissionOverrun
+  localparam int CLS_MAX_SDU_DROP = 40;  // + c: max-SDU drops
+  localparam int CLASS_BANK_N = 48;
   // port bank, n
   localparam int P_TXD_LEN = 0;  // 0..4 TX discards by reason
   localparam int P_TX_FAULT_DROP = 5;
@@ -69,7 +72,12 @@ class vg_stat_model;
   localparam int P_MM_HOLD = 19;
   localparam int P_IDLE_INS = 20;
   localparam int P_IDLE_DEL = 21;
-  localparam int PORT_BANK_N = 22;
+  localparam int P_MM_VERIFY_RESTART = 22;
+  localparam int P_MM_REASM_CLOSED = 23;
+  localparam int P_TAS_RESTEP = 24;
+  localparam int P_FEC_CORR = 25;  // reserved, reads 0
+  localparam int P_FEC_UNCORR = 26;  // reserved, reads 0
+  localparam int PORT_BANK_N = 27;
   // reasons
   localparam int TXD_LEN = 0;
   localparam int TXD_KEEP = 1;
@@ -100,8 +108,18 @@ class vg_stat_model;
   static function bit defined(int i);
     int b = i / 64, n = i % 64;
     if (b <= BANK_PMAC) return n < MAC_BANK_N;
-    if (b == BANK_CLASS) return n < 32;
+    if (b == BANK_CLASS) return n < CLASS_BANK_N;
     return n < PORT_BANK_N;
+  endfunction
+
+  // The defined indices this model counts: not the transmission overruns, max-SDU drops
+  // and port events 22..24 (their tests compute those counts themselves).
+  static function bit modelled(int i);
+    int b = i / 64, n = i % 64;
+    if (!defined(i)) return 0;
+    if (b == BANK_CLASS) return n < CLS_TX_OVERRUN;
+    if (b == BANK_PORT) return n < P_MM_VERIFY_RESTART || n > P_TAS_RESTEP;
+    return 1;
   endfunction
 
   static function string name_of(int i);
@@ -167,7 +185,12 @@ class vg_stat_model;
         "MACMergeFragCountTx",
         "MACMergeHoldCount",
         "idle columns inserted",
-        "idle columns deleted"
+        "idle columns deleted",
+        "MAC merge verification restarts",
+        "RX reassemblies closed",
+        "schedule re-anchors",
+        "FEC corrected blocks (reserved)",
+        "FEC uncorrected blocks (reserved)"
     };
     int b = i / 64, n = i % 64;
     case (b)
@@ -175,6 +198,8 @@ class vg_stat_model;
       BANK_PMAC: return {"pMAC ", mac[n]};
       BANK_CLASS: begin
         string k[4] = '{"TX frames", "TX octets", "RX frames queued", "RX octets queued"};
+        if (n >= CLS_MAX_SDU_DROP) return $sformatf("class %0d max-SDU drops", n % 8);
+        if (n >= CLS_TX_OVERRUN) return $sformatf("class %0d TransmissionOverrun", n % 8);
         return $sformatf("class %0d %s", n / 4, k[n%4]);
       end
       default:   return port[n];

@@ -342,7 +342,8 @@ class vg_test_base;
   endtask
 
   // Compare the design's counts with the model's, counter by counter, in the banks of
-  // bank_mask, with the tolerances above; n_phy: frames with /E/ in the interval.
+  // bank_mask, with the tolerances above, for every counter the model counts
+  // (vg_stat_model::modelled); n_phy: frames with /E/ in the interval.
   function void compare_stats(const ref longint unsigned got[256],
                               const ref longint unsigned want[256], input int unsigned n_phy,
                               bit [3:0] bank_mask, string what);
@@ -353,7 +354,7 @@ class vg_test_base;
     int i_pcs = vg_stat_model::idx(vg_stat_model::BANK_PORT, vg_stat_model::P_PCS_ERR_BLOCKS);
     for (int i = 0; i < 256; i++) begin
       bit ok;
-      if (!vg_stat_model::defined(i) || !bank_mask[i/64]) continue;
+      if (!vg_stat_model::modelled(i) || !bank_mask[i/64]) continue;
       n++;
       if (i == i_ins || i == i_del) ok = got[i] <= longint'(idle_col_tol);
       else if (i == i_fcs) ok = got[i] >= want[i] && got[i] <= want[i] + n_phy;

@@ -491,17 +491,15 @@ Failing tests (listed in `dv/tests/known_failures.txt`, each with its reason the
   guard band's boundary sweep at 25G (`txsel_guard_edge`); express frames behind
   preemptable ones at 10G with addFragSize 3 (`txsel_guard_pre_10g`); holdAdvance issue
   times and preemptable pops inside a hold with preemption off (`txsel_hold_adv`, `_10g`);
-  gates after random PTP steps (`txsel_step_rand`, `_10g`, `txsel_sp_step_rand`,
-  `top_gw10_tas_step`, `top_gw25_tas_step`, `top_sp10_tas_step`; the 25G unit run also
-  simulates slowly, about 10 minutes); one shaper at 40 % with 64-octet frames at 25G
-  (`top_gw25_cbs_tc1_64`) and the sensor-port shaper test, whose feeder lets the class run
+  gates after random PTP steps (`txsel_step_rand`, `_10g`, `txsel_sp_step_rand`; the 25G
+  unit run also simulates slowly, about 10 minutes); one shaper at 40 % with 64-octet
+  frames at 25G (`top_gw25_cbs_tc1_64`) and the sensor-port shaper test, whose feeder lets the class run
   dry (`top_sp10_cbs_tc`, a weakness of the test).
-- MAC merge and statistics at the top level: the verification restart on a link flap is
-  not seen (`top_gw10_mm_link_flap`, `top_gw25_mm_link_flap`, `top_sp10_mm_link_flap`); the
-  taprio per-class counters (`top_gw10_taprio_stats`, `top_gw25_taprio_stats`,
-  `top_sp10_taprio_stats`); the reassembly-close counter stays 0 in the reassembly test
-  with gating and a quiesce (`top_gw10_mm_reasm_qsc`, `top_gw25_mm_reasm_qsc`,
-  `top_sp10_mm_reasm_qsc`). Not analysed.
+- taprio statistics at the top level (`top_gw10_taprio_stats`, `top_gw25_taprio_stats`,
+  `top_sp10_taprio_stats`): a host frame over the maximum frame length in a class whose
+  `TXQ_MAX_SDU` sets the limit counts as a max-SDU drop of its class (the queue manager's
+  rule), the test's model counts it in TXQ_DROP_LEN; each class's max-SDU drops exceed the
+  model by exactly those frames and TXQ_DROP_LEN reads 0.
 - Cut-through threshold sweep against its latency model: on the gateway at 10G and 25G
   the mean latency at some thresholds is 0.75 to 0.98 core cycles below the model, whose
   pipeline term followed the registered dequeue request that was taken out
@@ -552,8 +550,8 @@ Known weaknesses of what is built:
   re-anchors (about 100 cycles plus 3 per entry already past: worst 2.3 us at 25G, 5.7 us
   at 10G) and a forward step runs through the entries it passed, each visible for 2 to 4
   cycles; the random-step tests see the gates follow the new time only 150 to 2,000 cycles
-  after some steps of 8 to 9 ns (`txsel_step_rand`, `top_*_tas_step`, failing); the
-  hold-cut fit of a preemptable frame applies only to a window that closes at the end of
+  after some steps of 8 to 9 ns (`txsel_step_rand`, failing; the top-level `top_*_tas_step`
+  passes); the hold-cut fit of a preemptable frame applies only to a window that closes at the end of
   the current entry, and holdAdvance is not applied to entry 0 of a new list at its
   switch; a hold or release on an entry shorter than its advance plus 4 cycles comes late;
   the credit is clamped at loCredit less 64 octets (the preamble, the largest gap and the
@@ -577,8 +575,8 @@ Known weaknesses of what is built:
   `mm_pre_yield_octets_o` counts a fixed 12-octet gap and overstates the yield of a waiting
   continuation when express frames are queued ahead of it; a link fault shorter than 3
   cycles while the merge is gated may go unseen (no verification restart); the
-  verification restart on a link flap is not seen at the top level (`top_*_mm_link_flap`,
-  failing). After a preemptable frame the RX MAC needs 5 octets of gap before the next /S/.
+  verification restart on a link flap is counted at the top level (`top_*_mm_link_flap`).
+  After a preemptable frame the RX MAC needs 5 octets of gap before the next /S/.
   The 40-cycle express start holds for addFragSize 0 (`top_gw25_express_start`) and for 1
   and 2 (not measured by a test of this tree); with addFragSize 3 an express frame that arrives
   just after a START began waits for that non-final fragment of at least 256 octets with
@@ -617,12 +615,11 @@ Known weaknesses of what is built:
   correctionField within 2^16 of the positive maximum wraps.
 - Statistics: a MAC control frame delivered to the host (`FC_CTRL.CTRL_DELIVER`) still
   counts in its class's RX counters (the classifier's queue record has no control flag);
-  the reassembly-close counter stays 0 in the top-level reassembly test with a quiesce
-  (`top_*_mm_reasm_qsc`, failing, not analysed); the per-class overrun counters are tested
-  at the unit only (`top_*_taprio_stats` fails at the top level); statistics events from
-  gated units count only if the source's idle is low the cycle before (stated, not checked
-  for the new producers); bad starts are not counted in any register; the RX MAC keeps its
-  own 32-bit frame counters
+  the per-class overrun counters are tested at the unit only (`stat_port_evt`); statistics
+  events from gated units count only if the source's idle is low the cycle before (stated,
+  not checked by an assertion; the top-level reassembly test with gating and a quiesce
+  counts its closes, `top_*_mm_reasm_qsc`); bad starts are not counted in any register;
+  the RX MAC keeps its own 32-bit frame counters
   for its unit tests (they are not in the register map).
 - Power: the quiesce close step runs at every accept, open reassembly or not (about 6 core
   cycles, and a longer quiet gap under RX traffic: the worst quiesce times grew by 40 to 45
