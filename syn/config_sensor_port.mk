@@ -32,6 +32,9 @@ export VERILOG_INCLUDE_DIRS = $(addprefix $(VG_ROOT)/, \
 # report runs the sign-off checks of syn/pnr_signoff.tcl (recovery, removal, crossings).
 export VG_SDC_DIR            = $(VG_ROOT)/syn
 export POST_FINAL_REPORT_TCL = $(VG_ROOT)/syn/pnr_signoff.tcl
+# Port delays after clock tree synthesis: syn/vg_port_ref.tcl (sourced before it) refers
+# each port's delays to the clock at the unit's own flops before the flow repairs timing.
+export PRE_CTS_TCL           = $(VG_ROOT)/syn/vg_port_ref.tcl
 
 # Synthesis: `make pnr` gives the flow the netlist of the project's own synthesis (syn/
 # synth.mk, SYNTH_NETLIST_FILES); these settings apply only when the flow synthesizes.

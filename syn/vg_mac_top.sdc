@@ -47,10 +47,16 @@ set_clock_uncertainty -setup 50 [get_clocks {clk_core clk_txpma clk_rxpma clk_rx
 set_clock_uncertainty -setup 80 [get_clocks clk_host]
 set_clock_uncertainty -hold  20 [all_clocks]
 
-# Ports: driven by a BUFx2, loaded by four BUFx2 inputs; the logic outside the block takes
-# at most half of the period on each side (-max) and at least nothing (-min 0: a flop at
-# the port with no logic before or after it), so that the ports' hold checks count the
-# block's own clock insertion delay. Every port has both delays (syn/vg_port_check.tcl).
+# Ports: driven by a BUFx2, loaded by four BUFx2 inputs. The flops on the other side (the
+# SoC's, the PMA interface's) are clocked from the same sources through a tree balanced
+# with the block's: each port delay counts from the clock at those flops, which the layout
+# flow takes as the block's earliest register clock pin for an input and its latest for an
+# output (syn/vg_port_ref.tcl; the ideal edge while the clocks are ideal). The logic
+# outside takes at most half of the period (-max); an input changes no earlier than that
+# clock (-min 0, no clock-to-Q counted) and an output is captured at it with a flip-flop
+# hold of 25 ps (-min -25), so a port hold check fails on the tree's skew, not on the
+# insertion delay. An SoC whose tree is not balanced with the block's replaces the -min
+# figures by its own. Every port has both delays (syn/vg_port_check.tcl).
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load 3.898 [all_outputs]
 set host_in   [get_ports {s_axis_tx_*_i m_axis_rx_tready_i m_axis_ts_tready_i apb_*_i pwr_*_i}]
@@ -61,11 +67,11 @@ set_input_delay  -min 0 -clock clk_host $host_in
 set_input_delay  -max [expr {0.5 * $pma_period}] -clock clk_rxpma $rxpma_in
 set_input_delay  -min 0 -clock clk_rxpma $rxpma_in
 set_output_delay -max [expr {0.5 * $host_period}] -clock clk_host $host_out
-set_output_delay -min 0 -clock clk_host $host_out
+set_output_delay -min -25 -clock clk_host $host_out
 set_output_delay -max [expr {0.5 * $pma_period}] -clock clk_txpma [get_ports tx_pma_data_o]
-set_output_delay -min 0 -clock clk_txpma [get_ports tx_pma_data_o]
+set_output_delay -min -25 -clock clk_txpma [get_ports tx_pma_data_o]
 set_output_delay -max [expr {0.5 * $core_period}] -clock clk_core [get_ports ptp_pps_o]
-set_output_delay -min 0 -clock clk_core [get_ports ptp_pps_o]
+set_output_delay -min -25 -clock clk_core [get_ports ptp_pps_o]
 
 # Test inputs dft_test_en_i and scan_en_i: static, 0 in mission mode, the mode these
 # constraints time (syn/vg_common.sdc, vg_dft_mission, at the end). They reach the clock

@@ -1,10 +1,14 @@
 # Unit timing constraints of vg_pwr_regs at 25G on ASAP7 (units: picoseconds).
-# Ports face the neighbouring units inside vg_mac_top: the driver or receiver outside takes
-# at most 30% of the period (-max) and at least nothing (-min 0: a flop at the port), so
-# that the ports' hold checks count the unit's clock insertion delay; ports are driven by
-# BUFx2 and loaded by four of its inputs. Every port has both delays (syn/vg_port_check.tcl
-# fails on one without). Resets are synchronized in vg_mac_top and released while the
-# clocks run.
+# Ports face the neighbouring units inside vg_mac_top, whose flops are on the same balanced
+# clock tree: each port delay counts from the clock at those flops, which the layout flow
+# takes as this unit's earliest register clock pin for an input and its latest for an
+# output (syn/vg_port_ref.tcl; the ideal edge while the clocks are ideal). The driver or
+# receiver outside takes at most 30% of the period (-max); an input changes no earlier
+# than that clock (-min 0, no clock-to-Q counted) and an output is captured at it with a
+# flip-flop hold of 25 ps (-min -25), so a port hold check fails on the tree's skew or a
+# missing hold buffer, not on the insertion delay. Ports are driven by BUFx2 and loaded by
+# four of its inputs. Every port has both delays (syn/vg_port_check.tcl fails on one
+# without). Resets are synchronized in vg_mac_top and released while the clocks run.
 # RX PCS configuration and status cross through vg_sync_bus:
 # each crossing path is bounded by the per-cell constraints, as at the top level.
 set core_period  2560
@@ -32,11 +36,11 @@ foreach p [all_outputs] {
 set_input_delay  -max [expr {0.3 * $core_period}] -clock clk_core $core_in
 set_input_delay  -min 0 -clock clk_core $core_in
 set_output_delay -max [expr {0.3 * $core_period}] -clock clk_core $core_out
-set_output_delay -min 0 -clock clk_core $core_out
+set_output_delay -min -25 -clock clk_core $core_out
 set_input_delay  -max [expr {0.3 * $rxpcs_period}] -clock clk_rxpcs [get_ports {rxpcs_*_i}]
 set_input_delay  -min 0 -clock clk_rxpcs [get_ports {rxpcs_*_i}]
 set_output_delay -max [expr {0.3 * $rxpcs_period}] -clock clk_rxpcs [get_ports {rxpcs_*_o}]
-set_output_delay -min 0 -clock clk_rxpcs [get_ports {rxpcs_*_o}]
+set_output_delay -min -25 -clock clk_rxpcs [get_ports {rxpcs_*_o}]
 set_input_delay  0 -clock clk_rxpcs [get_ports rst_rxpcs_ni]
 set_false_path -from [get_ports {rst_*ni}]
 # Per-cell crossing bounds and the test inputs held at mission mode (syn/vg_common.sdc).
