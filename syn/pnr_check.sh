@@ -2,8 +2,9 @@
 # Checks one layout of the OpenROAD flow: the detailed router left no DRC violation, the
 # finished design has no setup or hold violation at any corner (CORNERS WC and BC), and
 # the sign-off checks of syn/pnr_signoff.tcl (run in the flow's final report) found, at
-# every corner, no negative recovery or removal slack and no violated crossing bound, and
-# that every port has an input or output delay (clock ports excepted).
+# every corner, no negative recovery or removal slack and no violated crossing bound, that
+# every port has an input or output delay (clock ports excepted), and that every port delay
+# was referred to the clock tree after clock tree synthesis (syn/vg_port_ref.tcl).
 # Reads the flow's metrics files and the sign-off report; a missing file, metric, corner
 # or field fails the check.
 # Usage: pnr_check.sh NAME LOG_DIR REPORT_DIR
@@ -34,12 +35,17 @@ print(f"pnr {name}: {m[keys[5]]} cells, {m[keys[6]]:.1f} um2, route DRC {m[keys[
 fields = ["recovery_ws", "removal_ws", "crossings", "crossing_ws", "crossing_violations",
           "primary_clocks"]
 # "ports without_delay B": port bits without an input or output delay.
+# "ports unreferenced_delays U": port delays left at the ideal clock edge.
 corners = {}
 port_bits = None
+unref = None
 for line in open(signoff):
     tok = line.split()
     if len(tok) == 3 and tok[:2] == ["ports", "without_delay"]:
         port_bits = int(tok[2])
+        continue
+    if len(tok) == 3 and tok[:2] == ["ports", "unreferenced_delays"]:
+        unref = int(tok[2])
         continue
     if len(tok) != 14 or tok[0] != "corner" or tok[2::2] != fields:
         sys.exit(f"pnr {name}: unparsed sign-off line: {line.strip()}")
@@ -49,6 +55,10 @@ if port_bits is None:
 print(f"pnr {name}: {port_bits} port bits without an input or output delay"
       + (" (listed in the final report's log)" if port_bits else ""))
 ok = ok and port_bits == 0
+if unref is None:
+    sys.exit(f"pnr {name}: sign-off report has no unreferenced_delays line")
+print(f"pnr {name}: {unref} port delays not referred to the clock tree")
+ok = ok and unref == 0
 for c in ("WC", "BC"):
     if c not in corners:
         sys.exit(f"pnr {name}: sign-off report has no corner {c}")

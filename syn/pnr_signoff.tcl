@@ -2,16 +2,20 @@
 # (POST_FINAL_REPORT_TCL, set in syn/config_sensor_port.mk) with its extracted parasitics
 # and corners. Writes vg_signoff.txt in the flow's report folder, one line per corner:
 #   corner C recovery_ws R removal_ws M crossings N crossing_ws W crossing_violations V
-# and one line for the constraints of the ports (syn/vg_port_check.tcl, each port listed
-# in the log):
+# and two lines for the constraints of the ports (syn/vg_port_check.tcl, each port listed
+# in the log; then the port delays of the loaded SDC that carry no reference pin):
 #   ports without_delay B
+#   ports unreferenced_delays U
 # R and M are the worst recovery and removal slacks (ps) at the asynchronous reset pins;
 # N counts the crossing paths (start and end in different clocks) under a maximum-delay
 # bound, W is their worst slack and V the number of them with a negative slack.
-# B counts the port bits without an input or output delay.
+# B counts the port bits without an input or output delay. U counts the port delay
+# commands that syn/vg_port_ref.tcl did not refer to the clock tree after clock tree
+# synthesis: such a delay counts from the ideal edge, not from the flops on the other side.
 # syn/pnr_check.sh reads the file and fails on a negative R, M or W, on a missing corner,
 # on a design with two or more primary clocks whose crossing bounds were lost (N = 0), and
-# on a port without a delay (B > 0) or a missing ports line.
+# on a port without a delay (B > 0), on a port delay left at the ideal edge (U > 0) or on
+# a missing ports line.
 set sta_recovery_removal_checks_enabled 1
 set out [open $::env(REPORTS_DIR)/vg_signoff.txt w]
 
@@ -79,6 +83,18 @@ foreach cname $corner_names {
 }
 source [file join $::env(VG_SDC_DIR) vg_port_check.tcl]
 puts $out "ports without_delay [vg_port_check]"
+# The SDC of this step as the flow wrote it (one command per port), read for the
+# reference pins.
+set unref 0
+set fh [open $::env(RESULTS_DIR)/6_1_fill.sdc r]
+while {[gets $fh line] >= 0} {
+  if {[regexp {^\s*set_(input|output)_delay\s} $line] &&
+      [string first "-reference_pin" $line] < 0} {
+    incr unref
+  }
+}
+close $fh
+puts $out "ports unreferenced_delays $unref"
 close $out
 report_checks -path_delay max -to $async_pins -format end \
   > $::env(REPORTS_DIR)/vg_recovery.rpt
