@@ -62,5 +62,10 @@ export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.55
 export MACRO_PLACE_HALO  = 2 2
 export TNS_END_PERCENT   = 100
+# Hold repair (after clock tree synthesis and after global routing) to 15 ps of slack, not
+# 0: no repair follows detailed routing, whose parasitics move a repaired path by a few
+# picoseconds either way (a register-to-macro path of the PCS transmit FIFO ended at
+# -5.4 ps after repair to 0). The sign-off check still takes hold slack from 0.
+export HOLD_SLACK_MARGIN = 15
 
 endif
