@@ -137,10 +137,21 @@ reads it as the block's SDC, or takes its clock definitions and exceptions into 
 * Uncertainty 50 ps for setup on the core and PMA clocks, 80 ps on the host clock, 20 ps
   for hold; inputs driven by a BUFx2 and outputs loaded with 3.898 fF. Every port but the
   clocks has an input or output delay of at most half of its clock's period outside the
-  block (``-max``) and at least 0 (``-min``: a flop at the port), so its hold check counts
-  the block's clock insertion delay; an SoC flow that knows its own figures replaces both.
-  The reset inputs, ``ptp_capture_i`` and the test inputs have 0. ``syn/sta.tcl`` and the
-  layout check list every port without a delay and fail on it.
+  block (``-max``) and a minimum (``-min``), each counted from the clock at the flops on
+  the other side of the port. Those flops are taken to be on a clock tree balanced with
+  the block's, so the integrator must launch each input no earlier than the block's
+  earliest register clock arrival (``-min 0``, no clock-to-Q counted) and capture each
+  output no later than its latest arrival, with a flip-flop hold of at most 25 ps
+  (``-min -25``). The layout flow states this at every corner: after clock tree synthesis
+  ``syn/vg_port_ref.tcl`` refers each port delay (``-reference_pin``) to the block's own
+  earliest (inputs) or latest (outputs) register clock pin and adds the tree's skew to the
+  ``-max`` delays, and prints both insertion delays per clock and corner; a port hold check
+  then fails on the tree's skew or a missing hold buffer, not on the whole insertion delay.
+  An SoC flow whose tree is not balanced with the block's replaces the ``-min`` figures by
+  its own. The unit constraint files (``syn/units/``) state the same contract between
+  units, with 30 % of the period outside. The reset inputs, ``ptp_capture_i`` and the test
+  inputs have 0. ``syn/sta.tcl`` and the layout check list every port without a delay and
+  fail on it.
 * The clocks are not declared asynchronous. Each crossing path is bounded instead by a
   data-path-only maximum delay (``set_max_delay -ignore_clock_latency``; this OpenSTA has
   no ``set_bus_skew``) of the smaller of the two clock periods, by ``syn/vg_common.sdc``
@@ -179,7 +190,9 @@ reads it as the block's SDC, or takes its clock definitions and exceptions into 
   negative setup or hold slack at the slow or fast corner, and, from the checks that
   ``syn/pnr_signoff.tcl`` runs on the routed design with its extracted parasitics, on a
   negative recovery or removal slack at a reset pin, a violated crossing bound at either
-  corner, or a port without an input or output delay.
+  corner, a port without an input or output delay, or a port delay that was not referred
+  to the clock tree. The flow's hold repair leaves 15 ps of slack, since no repair follows
+  detailed routing.
 * ``make synth-sensor-port`` with these constraints and the register-bank clock gates
   (Yosys onto ASAP7, OpenSTA at the slow corner, before placement, ideal clocks, reset
   nets not buffered): 130,893 cells (34,800 um2 in the cell report, macros included),

@@ -179,7 +179,8 @@ equiv-icg:
 # passes first): the flow's synthesis step only copies it (SYNTH_NETLIST_FILES), so the
 # clock gating and the mapping are the ones `make synth` reports. Results in build/pnr/;
 # syn/pnr_check.sh then fails on a router DRC violation, a negative setup or hold slack at
-# either corner, a negative recovery or removal slack, or a violated crossing bound.
+# either corner, a negative recovery or removal slack, a violated crossing bound, a port
+# without a delay or a port delay not referred to the clock tree (syn/vg_port_ref.tcl).
 .PHONY: pnr pnr-flow
 # Core utilization of a unit whose global routing overflows at the flow's 40 % (the TX
 # queue manager: GRT-0116, congestion after global routing).
