@@ -204,13 +204,19 @@ reads it as the block's SDC, or takes its clock definitions and exceptions into 
   endpoints, each under its bound. The same tree without the flow's gates: 165,983 cells
   (37,900 um2), the same flip-flops. The gateway (``make synth-gateway``) was not
   synthesized on this tree.
-* ``make pnr`` with ``PNR_UNIT=pcs_tx``, ``pcs_rx``, ``rxra`` and ``tsu`` and the unit
-  constraints of this tree stops in clock tree synthesis: the hold paths from the input
-  ports (minimum delay 0) to the first flops miss hold by the clock insertion delay
-  (-178.5, -265.8, -205.1 and -296.4 ps), and the flow's hold repair reaches its buffer
-  limit at -13.8, -106.6, -147.4 and -126.0 ps (README, "Measured results"). An SoC flow
-  whose flops drive the block through the same clock tree gives a minimum input delay that
-  includes their clock latency. No other unit and not the whole block was laid out with
+* ``make pnr`` with the unit constraints of this tree, port delays referred to the clock
+  tree: ``PNR_UNIT=txmm`` and ``pcs_tx`` pass, with no router DRC violation, setup WNS
+  755.2 and 995.3 ps at the slow corner and hold WNS 0.6 and 9.2 ps at the fast one (the
+  TX MAC merge was laid out before the 15 ps hold repair margin). Their core-clock
+  insertion delays after clock tree synthesis are 175 to 231 ps and 151 to 224 ps at the
+  slow corner, 94 to 127 ps and 88 to 138 ps at the fast one; before the repair their
+  hold paths missed by up to 31.5 and 28.1 ps (the tree's skew and the flip-flop hold,
+  not the insertion delay), which 341 and 333 hold buffers closed. With every minimum
+  port delay taken 100 ps early (an insertion delay figure 100 ps short) the finished
+  layouts fail their port hold checks: -99.4 ps at the slow corner from
+  ``cfg_fc_quanta_i`` of the TX MAC merge (a port buffer and one gate before the flop, no
+  hold buffer), -63.6 ps at the fast corner at ``tx_pma_data_o`` of the PCS transmit (a
+  flop straight to the port). No other unit and not the whole block was laid out with
   these constraints.
 
 Resets
