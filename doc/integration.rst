@@ -216,8 +216,12 @@ reads it as the block's SDC, or takes its clock definitions and exceptions into 
   layouts fail their port hold checks: -99.4 ps at the slow corner from
   ``cfg_fc_quanta_i`` of the TX MAC merge (a port buffer and one gate before the flop, no
   hold buffer), -63.6 ps at the fast corner at ``tx_pma_data_o`` of the PCS transmit (a
-  flop straight to the port). No other unit and not the whole block was laid out with
-  these constraints.
+  flop straight to the port). ``PNR_UNIT=txfr`` passes too (setup WNS 96.7 ps at the slow
+  corner, now on the input ports, whose maximum delays start at the tree's earliest pin
+  plus its skew; hold WNS 17.2 ps at the fast corner). ``PNR_UNIT=rxra`` stops in clock
+  tree synthesis: its hold repair brings every path to at least 9.1 ps but reaches its
+  buffer limit (542 buffers) before the 15 ps margin, which the repair reports as an
+  error. No other unit and not the whole block was laid out with these constraints.
 
 Resets
 ======
