@@ -32,6 +32,9 @@ export VERILOG_INCLUDE_DIRS = $(addprefix $(VG_ROOT)/, \
 # report runs the sign-off checks of syn/pnr_signoff.tcl (recovery, removal, crossings).
 export VG_SDC_DIR            = $(VG_ROOT)/syn
 export POST_FINAL_REPORT_TCL = $(VG_ROOT)/syn/pnr_signoff.tcl
+# Port delays after clock tree synthesis: syn/vg_port_ref.tcl (sourced before it) refers
+# each port's delays to the clock at the unit's own flops before the flow repairs timing.
+export PRE_CTS_TCL           = $(VG_ROOT)/syn/vg_port_ref.tcl
 
 # Synthesis: `make pnr` gives the flow the netlist of the project's own synthesis (syn/
 # synth.mk, SYNTH_NETLIST_FILES); these settings apply only when the flow synthesizes.
@@ -59,5 +62,10 @@ export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.55
 export MACRO_PLACE_HALO  = 2 2
 export TNS_END_PERCENT   = 100
+# Hold repair (after clock tree synthesis and after global routing) to 15 ps of slack, not
+# 0: no repair follows detailed routing, whose parasitics move a repaired path by a few
+# picoseconds either way (a register-to-macro path of the PCS transmit FIFO ended at
+# -5.4 ps after repair to 0). The sign-off check still takes hold slack from 0.
+export HOLD_SLACK_MARGIN = 15
 
 endif
