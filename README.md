@@ -248,12 +248,15 @@ What works, each exercised by the tests named in the test plan:
 
 ## Measured results
 
-`make test` runs 328 self-checking tests (common cells, PCS transmit and receive, rate
+`make test` runs 363 self-checking tests (common cells, PCS transmit and receive, rate
 adapter, TX framer, MAC merge with the PAUSE/PFC generator, RX MAC with the MAC control
 decode, selector, time-stamp unit, statistics unit, power and control, shared buffer and
-the free-list assertion run, and the top-level tests in the two configurations): 296 pass
-and 32 fail, each listed in `dv/tests/known_failures.txt` with its reason and below
-(`make test` on the final tree). Every
+the free-list assertion run, and the top-level tests in the two configurations): 340 pass
+and 23 fail, each listed in `dv/tests/known_failures.txt` with its reason and below. The
+whole suite ran in `.ci/run` on the tree before the top-level statistics model read the
+port and class-event counters (362 tests: 330 passed, 32 listed failures); the nine
+listed tests that change turned to pass (`top_*_mm_link_flap`, `top_*_mm_reasm_qsc`,
+`top_*_tas_step`) and the new `stat_port_evt` were run alone on this tree. Every
 top-level test checks after its drain that every buffer cell is free again, one
 completion per timestamp request, and (loopback, random, Scapy, tail-drop and the flow
 control, statistics, receive-error and power tests) every statistics counter against the
@@ -263,21 +266,21 @@ FIFO, the pulse synchronizer and the buffer's free-cell list (16 cells) by k-ind
 (six proofs, each with a time-out; an undecided proof fails).
 
 Code coverage (`make COVERAGE=1 test` then `make coverage`; Verilator line and branch
-coverage of `rtl/`, every exclusion with its reason in `dv/cov/vg_cov_exclude.txt`), on the
-tree before this one's changes (this tree's figures are in the report of CI's coverage
-step, against the same 90 % target): 99.9 %
-of lines (6,979 of 6,989) and 99.7 % of branches (7,733 of 7,754), every unit at 98.5 %
-or more against the target of 90 %; 192 of the test plan's 203 covergroup bins hit (the
-missed ones: three TX block types on the line, frames of classes 1 to 7 on the line side,
-broadcast filtering off with an automatic delivery), and 7 of 9 checker cover properties.
-The uncovered lines are listed by the report (six regions of one to three lines).
+coverage of `rtl/`, every exclusion with its reason in `dv/cov/vg_cov_exclude.txt`), from
+the `.ci/run` named above: 99.8 % of lines (7,590 of 7,606) and 99.6 % of branches (8,458
+of 8,490), every unit at 98.1 % or more against the target of 90 %; 192 of the test plan's
+203 covergroup bins hit (the missed ones: three TX block types on the line, frames of
+classes 1 to 7 on the line side, broadcast filtering off with an automatic delivery), and
+8 of 10 checker cover properties. The uncovered lines are listed by the report (nine
+regions of one to three lines).
 
 Mutant campaign (`make mutants MUT_PAR=2`, in CI; deliberate test bugs applied to copies
 of the tree, listed in `dv/mutants/mutants.tsv`): 30 one-line RTL faults, 15 in control
 and 15 in datapath logic, on lines drawn once with shuf across the units: 27 killed, 2
 waived as equivalent by argument (m12, m28), 1 known survivor (m24, see Known issues);
-1,458 s wall clock with the whole test suite running beside it (`make mutants MUT_PAR=2
-JOBS=2` on the final tree). m20's line was rewritten with the time-stamp unit's RX pipeline
+806 s wall clock and 1,447 CPU-seconds on two cores in the `.ci/run` named above (each
+copy rebuilds only the compilation units its fault changes; the rest comes from the
+compiler cache). m20's line was rewritten with the time-stamp unit's RX pipeline
 and is redrawn by the same rule from its file (the table's header gives the command).
 Three tests were written for the first run's survivors
 (`top_sp10_rx_quota_frame`, `top_sp10_rx_reserve_hold`, `stat_snap_read`).
@@ -456,34 +459,26 @@ Layout (`make pnr PNR_UNIT=<unit>`: the stock OpenROAD flow on one sensor-port u
 its unit SDC, 40 % utilization unless the unit sets its own; `syn/pnr_check.sh` fails on
 a router DRC violation, a negative setup or hold slack at the slow (WC) or fast (BC)
 corner, a negative recovery or removal slack, a violated crossing bound or a port without
-a delay). With this tree's unit constraints (every port's minimum delay 0):
+a delay or a port delay not referred to the clock tree). Each port delay is counted from
+the clock at the neighbouring flops: after clock tree synthesis the flow refers the inputs
+to the unit's earliest and the outputs to its latest register clock pin
+(`syn/vg_port_ref.tcl`), inputs `-min 0`, outputs `-min -25` (a 25 ps capture hold),
+`-max` plus the tree's skew; the hold repair keeps a 15 ps margin. With this tree's RTL
+and constraints:
 
-| unit | cells after placement | router DRC | setup WNS (WC, placed) | hold WNS after clock tree synthesis | result |
-|---|---|---|---|---|---|
-| PCS transmit (`pcs_tx`) | 4,112 | not reached | 1073.3 ps | -178.5 ps, -13.8 ps after 863 hold buffers | fail |
-| PCS receive (`pcs_rx`) | 4,559 | not reached | 1347.0 ps | -265.8 ps, -106.6 ps after 953 hold buffers | fail |
-| rate adapter (`rxra`) | 2,572 | not reached | 1579.6 ps | -205.1 ps, -147.4 ps after 543 hold buffers | fail |
-| time-stamp unit (`tsu`) | 18,947 | not reached | 184.9 ps | -296.4 ps, -126.0 ps after 3,901 hold buffers | fail |
+| unit | cells after layout | router DRC | setup WNS WC / BC | hold WNS WC / BC | clock insertion delay WC / BC | result |
+|---|---|---|---|---|---|---|
+| TX MAC merge (`txmm`) | 4,501 | 0 | 755.2 / 845.5 ps | 0.6 / 0.8 ps | 175-231 / 94-127 ps | pass (run before the 15 ps hold margin) |
+| PCS transmit (`pcs_tx`) | 4,639 | 0 | 995.3 / 1405.0 ps | 48.8 / 9.2 ps | 151-224 / 88-138 ps | pass (41 crossing bounds met) |
+| TX framer (`txfr`) | 8,034 | 0 | 96.7 / 971.1 ps | 42.0 / 17.2 ps | 181-232 / 104-135 ps | pass |
+| rate adapter (`rxra`) | 2,396 at clock tree synthesis | not reached | - | +9.1 ps after 542 hold buffers | 159-200 / 88-111 ps | fail: the hold repair reaches its buffer limit before the 15 ps margin |
 
-Each stops in clock tree synthesis: the hold paths from the input ports (minimum delay 0)
-to the first flops (`u_enc` stage 1 in the PCS transmit, the gearbox window in the PCS
-receive, the FIFO write stage in the rate adapter, the configuration and event stages of
-the time-stamp unit) miss hold by the clock insertion delay, and the flow's hold repair reaches its
-buffer limit (about 20 % of the design's cells) before it closes them. The other units
-were not laid out with this tree's constraints. With the earlier constraints (each port's
-minimum delay equal to its maximum, no delay on some ports of the queue manager and the
-APB bridge) these passed:
-
-| unit | cells after layout | router DRC | setup WNS (WC) | hold WNS | result |
-|---|---|---|---|---|---|
-| PCS transmit (`pcs_tx`) | 4,844 | 0 | 1169.4 ps | 8.7 ps | pass |
-| PCS receive (`pcs_rx`) | 5,935 | 0 | 1276.9 ps | 27.6 ps | pass |
-| rate adapter (`rxra`) | 3,363 | 0 | 1404.2 ps | 2.3 ps | pass |
-| TX MAC merge (`txmm`) | 3,954 | 0 | 1183.3 ps | 36.2 ps | pass |
-| TX framer (`txfr`) | 10,094 | 0 | 497.3 ps | 28.0 ps | pass |
-| TX queue manager with its buffer (`txq`, 30 %) | 20,387 | 0 | 481.1 ps | 15.7 ps | pass |
-| APB bridge (`pwr_apb`) | 1,844 | 0 | 1515.4 ps | 28.5 ps | pass |
-| RX MAC (`rxmac`) | 14,596 | 0 | 670.3 ps | 34.9 ps | pass |
+With the port model but a latency taken 100 ps early, a direct port path fails hold on the
+finished layouts (`txmm` `cfg_fc_quanta_i[32]` at -99.4 ps, `pcs_tx` `tx_pma_data_o[21]` at
+-63.6 ps), so the check sees the model. The other units (PCS receive, RX MAC, time-stamp
+unit, queue manager, selector, classifier and buffer, statistics, register blocks) and the
+whole block were not laid out with this tree's RTL and constraints; the results of the
+layouts on earlier trees and constraints are not repeated here.
 
 The synthesis figures above are therefore not sign-off figures, and the per-unit `make
 synth-units` figures on the unit pages were measured unit by unit during development.
@@ -703,12 +698,13 @@ Known weaknesses of what is built:
   ends in `$fatal` writes no coverage data.
 - Synthesis and layout: the flow's register-bank clock gating is checked equivalent on the
   TX MAC merge only, before cell mapping (`make equiv-icg`); a unit synthesized alone gains
-  the two test inputs as ports; with a minimum port delay of 0 the unit layouts fail hold
-  at their input ports in clock tree synthesis (`pcs_tx`, `pcs_rx`, `rxra`, `tsu`; see
-  Measured results):
-  the unit constraints take the neighbour's flop as clocked at the ideal clock edge, so
-  every input path must be delayed by the unit's clock insertion delay, more buffers than
-  the flow's hold repair inserts; `make synth-gateway` was not run on this tree.
+  the two test inputs as ports; the layout of the rate adapter stops in clock tree
+  synthesis (its hold repair reaches the buffer limit before the 15 ps margin, every path
+  at positive slack); only three units pass `make pnr` with this tree's RTL and
+  constraints (Measured results); the port model's reference pins are chosen at the fast
+  corner, and at the slow corner the earliest or latest pin can differ (the gap was not
+  measured); the unit SDCs set no hold uncertainty; `make synth-gateway` was not run on
+  this tree.
 - Code: the RX MAC has two unit bench tops (`tb_rxmac`, `tb_rxmac_mpkt`) instantiating the
   same unit with different interfaces; the unit bench tops repeat their test-selection and
   watchdog boilerplate; the ASAP7 `vg_ram_1p` and `vg_ram_2c` wrappers share their
@@ -721,8 +717,9 @@ Known weaknesses of what is built:
   its unit (the release-1.0 sign-off work).
 
 Checks not run: the layout of the whole sensor-port configuration unit by unit (`make
-pnr`): eight units passed it with earlier constraints, four failed it with this tree's (see
-Measured results), and the selector, the RX classifier and buffer and the register file
-were never laid out (up to an hour per unit); hence no
-gate-level simulation of the netlist, and no power report of the whole block. The CI run
-time on a 2-core machine was not measured.
+pnr`): three units pass with this tree's RTL and constraints, the rate adapter fails, the
+others were not laid out (see Measured results); hence no gate-level simulation of the
+netlist, and no power report of the whole block. `.ci/run` took 4,985 s (83 minutes) in a
+fresh clone with an empty HOME, pinned to two cores (`taskset -c 0,1`) on a machine that
+ran layouts and other simulations beside it: above the half hour the requirements aim at,
+within CI's limit.
