@@ -394,6 +394,11 @@ clk_dst_i, rst_dst_ni, dst_valid_o, dst_data_o``. Four-phase handshake; ``dst_da
 the last word and ``dst_valid_o`` pulses for one destination cycle when it updates. With
 ``src_valid_i`` tied high it mirrors a status bus continuously.
 
+``vg_high_for #(WIDTH, CYCLES)``: ``clk_i, rst_ni, lvl_i, long_o, long_nx_o``; per bit,
+``long_o`` is high while ``lvl_i`` has been high in each of the last ``CYCLES`` cycles (a
+saturating count per bit, registered), ``long_nx_o`` its next value. The MAC merge and the
+framer take their pause reaction times from it.
+
 ``vg_gray_cnt #(WIDTH)``: ``clk_i, rst_ni, cnt_o, gray_o``; a free-running cycle count and
 its gray code in the same cycle, both registered (one bit of ``gray_o`` changes per cycle).
 

@@ -211,16 +211,16 @@ Class pause
 ``fc_pause_i`` (bit c = class c, the pause from the RX MAC's MAC control decode; bits from
 the configuration's class count on are 0) covers the place where a data frame popped by
 the selector before a pause can wait at the framer: its first beat in the merge's output
-register while ``cfg_tx_en_i`` is low. ``vg_txfr_pause`` counts per class the
-consecutive cycles the pause has been high (a 7-bit count saturating at 96, registered);
-the start slot does not start a data frame, an EXPRESS mPacket or a START mPacket, whose
-class has been paused in each of the 96 cycles before it. The frame then waits with
-``mac_ready_o`` low, in order with everything behind it, and starts at the first start
-slot after its pause ends. CONT, VERIFY and RESPOND mPackets are not held, nor the MAC
-control frames of the PAUSE/PFC generator: the merge labels them EXPRESS with class 7, and
-the framer knows them by class 7 together with the destination 01-80-C2-00-00-01 in the
-first beat (a class-7 data frame to that address is not held here; the merge and the
-selector hold it).
+register while ``cfg_tx_en_i`` is low. ``vg_txfr_pause`` counts per class (common cell
+``vg_high_for``) the consecutive cycles the pause has been high (a 7-bit count saturating
+at 96, registered); the start slot does not start a data frame, an EXPRESS mPacket or a
+START mPacket, whose class has been paused in each of the 96 cycles before it. The frame
+then waits with ``mac_ready_o`` low, in order with everything behind it, and starts at the
+first start slot after its pause ends. CONT, VERIFY and RESPOND mPackets are not held, nor
+the MAC control frames of the PAUSE/PFC generator: the merge labels them EXPRESS with
+class 7, and the framer knows them by class 7 together with the destination
+01-80-C2-00-00-01 in the first beat (a class-7 data frame to that address is not held
+here; the merge and the selector hold it).
 
 Reaction time: 96 cycles. The merge takes no first beat of a class paused for 64 cycles
 (TX MAC merge page, "Class pause"), so a frame it took reaches the framer at most 64

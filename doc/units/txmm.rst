@@ -107,10 +107,10 @@ Class pause
 ``fc_pause_i`` (level, bit c = class c: the RX MAC's pause, the selector's ``pause_i``)
 holds data frames that the selector popped before a pause took effect and that then wait:
 at the queue engine (the quiesce hold) or at the merge input behind the other input's
-frames. ``vg_txmm_pause`` counts per class the consecutive cycles the pause has been high
-(7 bits, saturating at 64) and marks a class *held* once it has been paused in each of
-the last 64 cycles (registered, with its value for the next cycle). A first beat
-(``tx_e_sof_i`` or ``tx_p_sof_i``) of a held class:
+frames. ``vg_txmm_pause`` counts per class (common cell ``vg_high_for``) the consecutive
+cycles the pause has been high (7 bits, saturating at 64) and marks a class *held* once it
+has been paused in each of the last 64 cycles (registered, with its value for the next
+cycle). A first beat (``tx_e_sof_i`` or ``tx_p_sof_i``) of a held class:
 
 * is not taken: the ready of its input stays low;
 * is passed over by the grant (at an mPacket end and between mPackets), which moves to

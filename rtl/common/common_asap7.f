@@ -13,5 +13,6 @@ rtl/common/generic/vg_fifo_sync.v
 rtl/common/generic/vg_reg_slice.v
 rtl/common/generic/vg_arb_rr.v
 rtl/common/generic/vg_prio_enc.v
+rtl/common/generic/vg_high_for.v
 rtl/common/generic/vg_crc32_d64_next.v
 rtl/common/generic/vg_crc32_d64.v

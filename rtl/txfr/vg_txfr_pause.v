@@ -32,44 +32,25 @@ module vg_txfr_pause (
   `include "vg_mac.vh"
 
   localparam integer NCLS = 8;
-  localparam integer CNT_W = 7;
-  // cycles a class must have been paused before its frames are held at the start slot: the
-  // merge's reaction time (64 cycles) and more than the longest wait at the framer of a
-  // first beat the merge has taken (16 cycles: the pad slots of a one-beat frame ahead of
-  // it, the largest gap, the merge's output slice)
-  localparam [CNT_W-1:0] PAUSE_REACT = 7'd96;
+  localparam integer PAUSE_REACT = 96;
   localparam [2:0] CTRL_CLS = 3'd7;  // class label of the merge's MAC control frames
 
-  reg  [NCLS*CNT_W-1:0] cnt_q;
-  reg  [NCLS*CNT_W-1:0] cnt_d;
-  reg  [      NCLS-1:0] long;  // paused in each of the last PAUSE_REACT cycles
-  wire                  ctrl;
-  wire                  data;
+  wire [NCLS-1:0] long;  // paused in each of the last PAUSE_REACT cycles
+  wire [NCLS-1:0] unused_long_nx;
+  wire            ctrl;
+  wire            data;
 
-  // ---- consecutive paused cycles per class ----
-  always @* begin : p_cnt
-    integer c;
-    for (c = 0; c < NCLS; c = c + 1) begin
-      long[c] = (cnt_q[CNT_W*c+:CNT_W] == PAUSE_REACT);
-      if (!fc_pause_i[c]) begin
-        cnt_d[CNT_W*c+:CNT_W] = {CNT_W{1'b0}};
-      end else if (long[c]) begin
-        cnt_d[CNT_W*c+:CNT_W] = PAUSE_REACT;
-      end else begin
-        cnt_d[CNT_W*c+:CNT_W] = cnt_q[CNT_W*c+:CNT_W] + {{(CNT_W - 1) {1'b0}}, 1'b1};
-      end
-    end
-  end
+  vg_high_for #(
+      .WIDTH (NCLS),
+      .CYCLES(PAUSE_REACT)
+  ) u_react (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .lvl_i    (fc_pause_i),
+      .long_o   (long),
+      .long_nx_o(unused_long_nx)
+  );
 
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cnt_q <= {NCLS * CNT_W{1'b0}};
-    end else begin
-      cnt_q <= cnt_d;
-    end
-  end
-
-  // ---- the frame at the start slot ----
   assign ctrl   = (mac_kind_i == VG_MM_KIND_EXPRESS) & (mac_cls_i == CTRL_CLS) &
       (mac_da_i == VG_MACCTL_DA);
   assign data = ((mac_kind_i == VG_MM_KIND_EXPRESS) & ~ctrl) | (mac_kind_i == VG_MM_KIND_START);

@@ -28,17 +28,9 @@ module vg_txmm_pause #(
 );
 
   localparam integer NCLS = 8;
-  localparam integer CNT_W = 7;
-  // reaction time in core cycles: more than the pop of a frame to its first beat at the
-  // merge while nothing holds it (selector, read engine, the rest of the frame ahead of it
-  // in the engine's output), well inside the pause reaction allowance of IEEE 802.3 Annex 31B
-  localparam [CNT_W-1:0] PAUSE_REACT = 7'd64;
+  localparam integer PAUSE_REACT = 64;
 
-  wire [      NCLS-1:0] pause8;
-  reg  [NCLS*CNT_W-1:0] cnt_q;
-  reg  [NCLS*CNT_W-1:0] cnt_d;
-  reg  [      NCLS-1:0] held_q;
-  reg  [      NCLS-1:0] held_d;
+  wire [NCLS-1:0] pause8;
 
   generate
     if (NUM_CLASSES < NCLS) begin : g_pause_ext
@@ -48,33 +40,16 @@ module vg_txmm_pause #(
     end
   endgenerate
 
-  // ---- consecutive paused cycles per class ----
-  always @* begin : p_cnt
-    integer c;
-    for (c = 0; c < NCLS; c = c + 1) begin
-      if (!pause8[c]) begin
-        cnt_d[CNT_W*c+:CNT_W] = {CNT_W{1'b0}};
-      end else if (held_q[c]) begin
-        cnt_d[CNT_W*c+:CNT_W] = PAUSE_REACT;
-      end else begin
-        cnt_d[CNT_W*c+:CNT_W] = cnt_q[CNT_W*c+:CNT_W] + {{(CNT_W - 1) {1'b0}}, 1'b1};
-      end
-      held_d[c] = (cnt_d[CNT_W*c+:CNT_W] == PAUSE_REACT);
-    end
-  end
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cnt_q  <= {NCLS * CNT_W{1'b0}};
-      held_q <= {NCLS{1'b0}};
-    end else begin
-      cnt_q  <= cnt_d;
-      held_q <= held_d;
-    end
-  end
-
-  assign held_o    = held_q;
-  assign held_nx_o = held_d;
+  vg_high_for #(
+      .WIDTH (NCLS),
+      .CYCLES(PAUSE_REACT)
+  ) u_react (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .lvl_i    (pause8),
+      .long_o   (held_o),
+      .long_nx_o(held_nx_o)
+  );
 
 endmodule
 `resetall

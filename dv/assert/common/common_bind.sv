@@ -149,3 +149,14 @@ bind vg_gray_sync vg_gray_sync_chk #(
     .rst_ni(rst_ni),
     .bin_o (bin_o)
 );
+
+bind vg_high_for vg_high_for_chk #(
+    .WIDTH (WIDTH),
+    .CYCLES(CYCLES)
+) u_vg_high_for_chk (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .lvl_i    (lvl_i),
+    .long_o   (long_o),
+    .long_nx_o(long_nx_o)
+);
