@@ -421,37 +421,38 @@ register-file macros, OpenSTA at the slow corner SS 0.63 V 100 C, clocks core 25
 before placement, no wire delay, ideal clocks):
 
 Cells per unit (`make synth-sensor-port`; the flow's register-bank clock gating is on by
-default, `SYN_ICG_MIN=0` turns it off). This tree, gated: 131,322 cells (34,600 um2,
-macros included), 24,560 flops, 620 clock gates. The gating's saving was measured on the
+default, `SYN_ICG_MIN=0` turns it off). This tree, gated: 131,838 cells (34,700 um2,
+macros included), 24,741 flops, 622 clock gates (measured before the MAC merge's and the
+framer's pause counters became the common cell `vg_high_for`, the same logic). The gating's saving was measured on the
 tree with every unit's changes merged but before the last selector and time-stamp unit
 fixes (the combinational dequeue request restored, the time-stamp unit's seconds delay and
 second remainder unit), with the same flow: 165,983 cells without it, 130,893 with it.
 
 | unit | this tree, gated | earlier tree, no gating | earlier tree, gated | flops (this tree) |
 |---|---|---|---|---|
-| TX queue manager (without its buffer) | 3,983 | 5,494 | 3,983 | 1,038 |
-| TX shared buffer | 8,302 | 9,543 | 8,279 | 1,221 |
-| transmission selector | 29,609 | 29,944 | 23,127 | 4,675 |
-| TX MAC merge | 2,942 | 3,262 | 2,870 | 593 |
-| TX framer | 6,080 | 7,079 | 6,424 | 710 |
+| TX queue manager (without its buffer) | 3,947 | 5,494 | 3,983 | 1,055 |
+| TX shared buffer | 8,495 | 9,543 | 8,279 | 1,252 |
+| transmission selector | 28,720 | 29,944 | 23,127 | 4,696 |
+| TX MAC merge | 3,023 | 3,262 | 2,870 | 611 |
+| TX framer | 6,823 | 7,079 | 6,424 | 766 |
 | PCS transmit | 3,455 | 4,088 | 3,471 | 750 |
 | PCS receive | 3,781 | 5,151 | 3,781 | 964 |
 | rate adapter | 1,866 | 2,577 | 1,866 | 674 |
-| RX MAC | 9,710 | 12,116 | 10,011 | 1,853 |
-| RX classifier (without its buffer) | 6,307 | 9,430 | 6,289 | 1,645 |
-| RX shared buffer | 8,234 | 9,465 | 8,046 | 1,381 |
+| RX MAC | 10,063 | 12,116 | 10,011 | 1,857 |
+| RX classifier (without its buffer) | 6,391 | 9,430 | 6,289 | 1,645 |
+| RX shared buffer | 8,273 | 9,465 | 8,046 | 1,413 |
 | time-stamp unit | 16,359 | 29,089 | 22,186 | 2,421 |
 | statistics unit | 14,081 | 17,694 | 14,081 | 2,967 |
-| register file | 13,929 | 17,822 | 13,751 | 3,097 |
-| APB bridge, loopback | 1,037 | 1,303 | 831 | 331 |
-| top level (power control, crossings) | 1,647 | 1,720 | 1,691 | 240 |
-| **whole design** | **131,322** | **165,983** | **130,893** | 24,560 |
+| register file | 13,912 | 17,822 | 13,751 | 3,097 |
+| APB bridge, loopback | 1,039 | 1,303 | 831 | 332 |
+| top level (power control, crossings) | 1,610 | 1,720 | 1,691 | 241 |
+| **whole design** | **131,838** | **165,983** | **130,893** | 24,741 |
 
 Worst setup slack, sensor-port, this tree, with the gating and the crossing bounds at the
 smaller of the two periods: core 177.6 ps (a reset synchronizer path; register to register
-678.2 ps, 42 levels, from an RX reserve register into the RX buffer's free list), TX PMA
-1082.5 ps, RX PMA 2273.5 ps, RX PCS 1121.1 ps, host 1440.0 ps; worst clock-gate enable
-slack 808.1 ps; no unconstrained endpoint, 557 crossing endpoints all bounded. The unit figures of this
+533.3 ps, 39 levels, from an RX reserve register into the RX buffer's queue byte count), TX
+PMA 1082.5 ps, RX PMA 2273.5 ps, RX PCS 1121.1 ps, host 1440.0 ps; worst clock-gate enable
+slack 657.7 ps; no unconstrained endpoint, 557 crossing endpoints all bounded. The unit figures of this
 tree's fixes are on the unit pages (`make synth-unit-txsel`, `make synth-unit-tsu`).
 The gateway (`make synth-gateway`) was not synthesized on this tree.
 
@@ -529,7 +530,7 @@ Failing tests (listed in `dv/tests/known_failures.txt`, each with its reason the
 Misses against the specification's targets:
 
 - Sensor-port size: the target is under 70,000 cells; `make synth-sensor-port` gives
-  131,322 with the flow's register-bank clock gating (165,983 without it on the tree
+  131,838 with the flow's register-bank clock gating (165,983 without it on the tree
   before the last selector and time-stamp unit fixes, see Measured results). Earlier rounds took the buffers to about 8,000 cells each; the
   selector and the time-stamp unit remain the largest units (below).
 - Selector size: 29,609 cells on the sensor-port in `make synth-sensor-port` with the
