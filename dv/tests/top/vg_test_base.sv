@@ -27,6 +27,10 @@ class vg_test_base;
   virtual vg_probe_if probe;  // hierarchical probes, set by the testbench top
   virtual vg_cov_if covif;  // design events of the coverage monitor, set likewise
   bit check_free_cells = 1;  // end of test: every TX and RX buffer cell is free again
+  // first start on the TX line of each tagged frame (watch_line_starts): the core cycle and
+  // the lane of its /S/, by tag (source address octets 10 and 11)
+  longint start_cyc[int];
+  int start_lane[int];
 
   function new(string n);
     name = n;
@@ -258,6 +262,54 @@ class vg_test_base;
             env.tx_sb.pending_strict(),
             env.rx_sb.pending_strict()
             ));
+  endtask
+
+  // Tags of the frames starting on the TX line (the line monitor's frame in progress, read
+  // after each TX PMA word) into start_cyc and start_lane; a tag seen again keeps its first
+  // start. Runs until the test ends (start it in a fork).
+  task watch_line_starts();
+    vg_frame last = null;
+    bit have_tag = 0;
+    int lane = 0;
+    forever begin
+      @(posedge env.pma_vif.clk_tx);
+      #10;
+      if (env.mon.cur != null && env.mon.cur != last) begin
+        last     = env.mon.cur;
+        have_tag = 0;
+        lane     = (env.mon.pstate == 1 && env.mon.pre_cnt == 3) ? 4 : 0;
+      end
+      if (!have_tag && last != null && last.data.size() >= 12) begin
+        int t = {last.data[10], last.data[11]};
+        have_tag = 1;
+        if (!start_cyc.exists(t)) begin
+          start_cyc[t]  = ctl.core_cycles;
+          start_lane[t] = lane;
+        end
+      end
+    end
+  endtask
+
+  // Waits until the host FIFO is idle and TXQ_FRAMES of all classes sum to n (every frame
+  // written and queued), reading them every poll core cycles; an error after 100000.
+  task wait_txq_queued(int n, string what, int poll);
+    int nq;
+    bit [31:0] v;
+    longint t0 = ctl.core_cycles;
+    forever begin
+      nq = 0;
+      if (env.src.is_idle())
+        for (int c = 0; c < num_classes; c++) begin
+          env.rd(R_TXQ_FRAMES + 16'(4 * c), v);
+          nq += int'(v[15:0]);
+        end
+      if (nq == n) break;
+      if (ctl.core_cycles - t0 > 100000) begin
+        error($sformatf("%s: %0d of %0d frames queued after 100000 core cycles", what, nq, n));
+        break;
+      end
+      wait_core(poll);
+    end
   endtask
 
   // ---- disturbances ----

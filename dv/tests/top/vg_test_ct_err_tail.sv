@@ -31,8 +31,6 @@ class vg_test_ct_err_tail extends vg_test_base;
   int n_abort_len = 0;
   int a_lane[2] = '{0, 0};  // aborted frames started on lane 0, on lane 4
   // frame starts on the line by tag (source address octets 10 and 11): core cycle, lane
-  longint start_cyc[int];
-  int start_lane[int];
   // scrambler input
   longint unsigned blk_n = 0;
   int unsigned e_words = 0;
@@ -48,32 +46,7 @@ class vg_test_ct_err_tail extends vg_test_base;
     super.new(n);
   endfunction
 
-  // ---- line and block watchers ----
-  // Tags of the frames starting on the TX line (the line monitor's frame in progress,
-  // read after each TX PMA word), with the lane of its /S/.
-  task watch_starts();
-    vg_frame last = null;
-    bit have_tag = 0;
-    int lane = 0;
-    forever begin
-      @(posedge env.pma_vif.clk_tx);
-      #10;
-      if (env.mon.cur != null && env.mon.cur != last) begin
-        last   = env.mon.cur;
-        have_tag = 0;
-        lane   = (env.mon.pstate == 1 && env.mon.pre_cnt == 3) ? 4 : 0;
-      end
-      if (!have_tag && last != null && last.data.size() >= 12) begin
-        int t = {last.data[10], last.data[11]};
-        have_tag = 1;
-        if (!start_cyc.exists(t)) begin
-          start_cyc[t]  = ctl.core_cycles;
-          start_lane[t] = lane;
-        end
-      end
-    end
-  endtask
-
+  // ---- line and block watchers (the line starts: watch_line_starts of the base) ----
   // The encoder's blocks (the scrambler input), decoded to XGMII words. With +err_tail_trace
   // each word with /E/ is printed with the two words before and the three after it.
   task watch_blocks();
@@ -285,7 +258,7 @@ class vg_test_ct_err_tail extends vg_test_base;
     expect_reg(R_TX_IPG, 12, "TX_IPG");
     wait_core(16);
     fork
-      watch_starts();
+      watch_line_starts();
       watch_blocks();
     join_none
     pick_stats();

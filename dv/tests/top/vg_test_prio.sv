@@ -85,9 +85,6 @@ class vg_test_prio extends vg_test_base;
   task part_tx();
     int            cls[$];
     int            exp[$];
-    int            nq;
-    bit     [31:0] v;
-    longint        t0;
     env.wr(R_TXQ_PREEMPT_MAP, 32'h0);
     expect_reg(R_TXQ_PREEMPT_MAP, 0, "TXQ_PREEMPT_MAP");
     env.cfg.tx_en = 0;
@@ -101,22 +98,7 @@ class vg_test_prio extends vg_test_base;
       send(f);
     end
     // every frame written and queued: TXQ_FRAMES of each class
-    t0 = ctl.core_cycles;
-    forever begin
-      nq = 0;
-      if (env.src.is_idle())
-        for (int c = 0; c < num_classes; c++) begin
-          env.rd(R_TXQ_FRAMES + 16'(4 * c), v);
-          nq += int'(v[15:0]);
-        end
-      if (nq == cls.size()) break;
-      if (ctl.core_cycles - t0 > 100000) begin
-        error($sformatf(
-              "part 1: %0d of %0d frames queued after %0d core cycles", nq, cls.size(), 100000));
-        break;
-      end
-      wait_core(200);
-    end
+    wait_txq_queued(cls.size(), "part 1", 200);
     for (int c = 0; c < num_classes; c++)
       expect_reg(R_TXQ_FRAMES + 16'(4 * c), n_per_class, $sformatf("TXQ_FRAMES[%0d]", c));
     if (env.tx_sb.matched != 0 || env.mon.frames != 0)

@@ -67,29 +67,11 @@ class vg_test_prio_short extends vg_test_base;
     int exp[$];
     int got[$];
     int m0;
-    int nq;
-    bit [31:0] v;
-    longint t0;
     set_tx_en(0);
     seen.delete();
     wait_core(100);
     foreach (host_cls[i]) send(short_frame(lens[i], host_cls[i]));
-    t0 = ctl.core_cycles;
-    forever begin
-      nq = 0;
-      if (env.src.is_idle())
-        for (int c = 0; c < num_classes; c++) begin
-          env.rd(R_TXQ_FRAMES + 16'(4 * c), v);
-          nq += int'(v[15:0]);
-        end
-      if (nq == host_cls.size()) break;
-      if (ctl.core_cycles - t0 > 100000) begin
-        error($sformatf("%s: %0d of %0d frames queued after 100000 core cycles", what, nq,
-                        host_cls.size()));
-        break;
-      end
-      wait_core(100);
-    end
+    wait_txq_queued(host_cls.size(), what, 100);
     if (env.mon.frames != mon_frames0)
       error($sformatf("%s: %0d frames on the line while TX_EN was 0", what,
                       env.mon.frames - mon_frames0));

@@ -20,28 +20,10 @@ class vg_test_ptp_errcpl_open extends vg_test_ptp_base;
   int drain_cycles = 20000;
   int req_id[$];  // IDs of the requesting frames, in host order
   bit req_abort[$];  // ... whether the frame was aborted
-  longint start_cyc[int];  // frame starts on the line by tag (source address octets 10, 11)
 
   function new(string n);
     super.new(n);
   endfunction
-
-  task watch_starts();
-    vg_frame last = null;
-    bit have_tag = 0;
-    forever begin
-      @(posedge env.pma_vif.clk_tx);
-      #10;
-      if (env.mon.cur != null && env.mon.cur != last) begin
-        last   = env.mon.cur;
-        have_tag = 0;
-      end
-      if (!have_tag && last != null && last.data.size() >= 12) begin
-        have_tag = 1;
-        start_cyc[{last.data[10], last.data[11]}] = ctl.core_cycles;
-      end
-    end
-  endtask
 
   function vg_frame tagged_frame(int n, int c, int tag);
     vg_frame f = make_frame(n, 0, c, -1);
@@ -112,7 +94,7 @@ class vg_test_ptp_errcpl_open extends vg_test_ptp_base;
     env.wr(R_TXQ_CT_START, 32'd1);
     wait_core(16);
     fork
-      watch_starts();
+      watch_line_starts();
     join_none
     env.ts.bp_pct = 30;
     it.host_bytes = host_bytes;
