@@ -592,6 +592,13 @@ Known weaknesses of what is built:
   cycles while the merge is gated may go unseen (no verification restart); the
   verification restart on a link flap is counted at the top level (`top_*_mm_link_flap`).
   After a preemptable frame the RX MAC needs 5 octets of gap before the next /S/.
+  The merge stream has no kind of its own for MAC control frames, so the framer's pause
+  hold knows them by class 7 and destination 01-80-C2-00-00-01: a class-7 data frame to
+  that address is held only by the merge and the selector; a frame held at the framer (it
+  waited there for `MAC_CTRL.TX_EN`) holds everything behind it, MAC control frames
+  included, until its pause ends; that frames popped just before a pause reach the merge
+  and the framer within the 64- and 96-cycle reaction times was seen in simulations outside
+  the suite, and no test measures it.
   The 40-cycle express start holds for addFragSize 0 (`top_gw25_express_start`) and for 1
   and 2 (not measured by a test of this tree); with addFragSize 3 an express frame that arrives
   just after a START began waits for that non-final fragment of at least 256 octets with
