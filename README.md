@@ -399,10 +399,25 @@ sensor-port, each accept after the close step that ends an open reassembly
 (`make test-top_gw25_pwr_quiesce_traffic
 test-top_sp10_pwr_quiesce_traffic`), and worst 262 at 10G on the gateway
 (`make test-top_gw10_pwr_quiesce_traffic`); with
-back-to-back 1514-octet frames, the TX buffer full first and the request inside a frame,
-the sensor-port accepts up to 414 core cycles after the request (not measured by a test of
-this tree). With a running schedule the selector, MAC merge, framer and statistics unit
-gate between entries
+back-to-back 1514-octet frames in both directions, the 4 KB TX buffer full first and the
+request at the start of a host frame or in its last cycles (the next host frame then starts
+before the stop reaches the host port and is taken whole), the sensor-port accepts within
+529 core cycles of the request: 2 x 192.25 for the frame leaving the read engine at the
+request and the next one, whose cells the host's frame still needs (1538 octets each at 8
+per core cycle: architecture, "Bandwidth"), 55 while the quiesce hold keeps that next
+frame's first beat until the writer has filled the cells in hand (at most five 64-octet
+cells at one 8-octet beat per cycle, 40, plus two room-wait detections and the pop and read,
+15: TX queue manager page, "Write side" and "Read side"; shared packet buffer page, "Read
+engines and pops" and "Latency"), 16 from the read engine to the PMA (TX MAC merge 1, TX
+framer 3, PCS transmit 12: their pages' latency sections) and 73 after the line's end
+(SerDes model 1; PCS receive 8 and RX MAC 6, their pages' "Pipeline and latency"; rate
+adapter 34, power and control page, "Wake sources"; classifier idle 13, gates 2, close
+step 6, accept and its crossing 3, same page, "Clock gating and idle detection" and
+"Quiesce sequencer"). Checked against 480 requests in simulations outside the suite: worst
+472 (not measured by a test of this tree). The bound assumes that no third frame has to
+leave before the host's frame has its cells; that held in every probed request and is not
+proven. With a running schedule the selector, MAC
+merge, framer and statistics unit gate between entries
 (idle-to-gated worst 57 at 56), every gate-state change comes 4 core cycles after its
 entry's start with gating off and on, and the selector is clocked 5 or more cycles before
 each entry start after a gated time (`make test-top_gw25_tas_gate test-top_sp10_tas_gate`).
@@ -587,12 +602,15 @@ Misses against the specification's targets and the release sign-off:
   step fixes) against 12,000; the largest
   blocks are the RX time multiplier (about 5,500 cells, its operand changes per frame),
   the periodic output's remainder units and the capture path.
-- Quiesce at 10G on the gateway with back-to-back 1514-octet frames, the TX buffer full
-  first and the request inside a frame: the host bus outruns the line, and the host's frame
-  in progress at the request waits for cells that only frames sent on the line free, so the
-  accept came up to 455 core cycles after the request in a simulation outside the suite
-  (not measured by a test of this tree) against the one maximum frame time plus 100 (293);
-  the specification's target is for the gateway at 25G, where it is met (Measured results).
+- Quiesce at 10G on the gateway with back-to-back 1514-octet frames, the 64 KB TX buffer
+  full first and the request at the start of a host frame or in its last cycles: the host
+  bus outruns the line, and the host's frame in progress at the request waits for cells
+  that only frames sent on the line free, so the accept comes within 521 core cycles of the
+  request, derived as for the sensor-port (Measured results, "Power") with a hold gap of 47
+  (two 256-octet cells at one 16-octet beat per cycle, 32, plus 15), against the one maximum
+  frame time plus 100 (293); checked against 480 requests in simulations outside the suite,
+  worst 456 (not measured by a test of this tree); the specification's target is for the
+  gateway at 25G, where it is met (Measured results).
 
 Known weaknesses of what is built:
 
