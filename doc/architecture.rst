@@ -396,8 +396,8 @@ the last word and ``dst_valid_o`` pulses for one destination cycle when it updat
 
 ``vg_high_for #(WIDTH, CYCLES)``: ``clk_i, rst_ni, lvl_i, long_o, long_nx_o``; per bit,
 ``long_o`` is high while ``lvl_i`` has been high in each of the last ``CYCLES`` cycles (a
-saturating count per bit, registered), ``long_nx_o`` its next value. The MAC merge and the
-framer take their pause reaction times from it.
+saturating count per bit, registered), ``long_nx_o`` its next value. The MAC merge takes
+its pause reaction time from it.
 
 ``vg_gray_cnt #(WIDTH)``: ``clk_i, rst_ni, cnt_o, gray_o``; a free-running cycle count and
 its gray code in the same cycle, both registered (one bit of ``gray_o`` changes per cycle).
@@ -571,6 +571,13 @@ TX MAC merge ``vg_txmm_top #(NUM_CLASSES)``
   whole in express format (``EXPRESS``, ``final_o`` = 1).
 * ``hold_req_i`` is in force only while preemption is active; ``evt_mm_hold_o`` pulses for
   each of its rises while in force, ``evt_mm_frag_tx_o`` for each CONT mPacket sent.
+* ``cfg_tx_en_i`` (level, core domain: ``MAC_CTRL.TX_EN``): the merge takes the first beat
+  of a frame or mPacket from any source (express frame, preemptable START or EXPRESS, MAC
+  control frame, VERIFY, RESPOND) in cycle t only if ``cfg_tx_en_i`` was high in cycle
+  t-1. A CONT mPacket and every beat after a first beat are not held: a frame or mPacket
+  the merge started finishes. With it low the framer sends what the merge has already
+  handed over and then idles. The class pause ``fc_pause_i`` is in "Pause at every
+  transmit wait point".
 * ``link_ok_i`` (level, core domain): no local or remote fault at the reconciliation
   sublayer (at the top level the inverse of the framer's ``rs_tx_rf | rs_tx_idle``); while
   it is low the verify state machine is held in INIT_VERIFICATION (IEEE 802.3, 99.4.7,
@@ -605,7 +612,9 @@ TX framer ``vg_txfr_top``
 * Input ``mac_*`` stream from the merge; ``mac_ready_o`` is low while the framer sends
   preamble, FCS and gap.
 * ``xgmii_txd_o[63:0], xgmii_txc_o[7:0]``: one word every cycle.
-* ``cfg_tx_en_i, cfg_pad_en_i, cfg_ipg_bytes_i[4:0]`` (average gap, 12 by default).
+* ``cfg_pad_en_i, cfg_ipg_bytes_i[4:0]`` (average gap, 12 by default). The framer starts
+  every frame the merge hands over in its first start slot: the transmit enable
+  (``MAC_CTRL.TX_EN``) and the class pause act at the merge.
 * ``rs_tx_rf_i`` (send remote fault: a local fault is received), ``rs_tx_idle_i`` (send
   idle: a remote fault is received). While either is set, the framer sends the ordered
   set or idle, and frames it accepts from the merge are discarded whole and counted.
@@ -1898,11 +1907,10 @@ port                                       width  meaning
                                                   class has been paused for 64 core cycles; MAC
                                                   control frames, VERIFY and RESPOND and the
                                                   continuation of a preempted frame are not held
-``fc_pause_i`` (``vg_txfr_top``)           8      the same pause, bit c = class c (bits from NC on 0):
-                                                  a data frame (EXPRESS or START mPacket) whose first
-                                                  beat waits at the framer, for ``cfg_tx_en_i`` or
-                                                  the gap, does not start once its class has been
-                                                  paused for 96 core cycles
+``cfg_tx_en_i`` (``vg_txmm_top``)          1      ``MAC_CTRL.TX_EN`` (level): the merge grants no
+                                                  first beat of a frame or mPacket of any source in
+                                                  a cycle after one with it low; a started frame
+                                                  and a CONT go on; the framer holds no frame
 ``gcl_wstrb_o`` / ``gcl_wstrb_i``          4      ``vg_pwr_regs`` to ``vg_txsel_top``: the PSTRB byte
                                                   lanes of a gate control list window write; the list
                                                   changes only those lanes of the entry word
@@ -1910,15 +1918,19 @@ port                                       width  meaning
 
 Pause. The selector applies a class pause at its pop. A data frame popped before the pause
 took effect can then wait: at the queue engine under the quiesce hold, at the merge behind
-the other engine's frame, at the framer while ``MAC_CTRL.TX_EN`` is low. Each of these
-places holds it once its class has been paused for the place's reaction time, so a frame
-held past the pause reaction time never starts inside the pause (IEEE 802.3 Annex 31B;
-IEEE 802.1Q Clause 36 per priority). The reaction times (64 core cycles at the merge, 96
-at the framer) let the frames that were popped just before the pause, and reach the merge
-and the framer within those times, go on without holding their input for the whole pause;
-a data frame of a paused class therefore starts at most 99 core cycles after the
-pause reaches the framer. The queue engine's frames pass the merge and the framer, whose
-checks cover it.
+the other engine's frame, and at the merge while ``MAC_CTRL.TX_EN`` is low (the merge
+holds every first beat then). The merge holds it once its class has been paused for the
+merge's reaction time, 64 core cycles, so a frame held past the pause reaction time never
+starts inside the pause (IEEE 802.3 Annex 31B; IEEE 802.1Q Clause 36 per priority). The
+hold is at the merge's inputs: a held data frame holds no MAC control frame, VERIFY or
+RESPOND mPacket (the PAUSE operation does not inhibit MAC control frames, IEEE 802.3
+Annex 31B.1). The reaction time lets the frames that were popped just before the pause,
+and reach the merge within it, go on without holding their input for the whole pause.
+Past the merge a data frame waits only for the framer's pad, gap and preamble slots, so
+one of a paused class has its /S/ on the framer's XGMII output at most
+80 + 2 x floor((``TX_IPG`` + 15) / 8) core cycles after the pause reaches the merge: 86 at
+the default gap of 12 octets, 90 at the largest, 31 (derivation on the TX MAC merge page,
+"Class pause"). The queue engine's frames pass the merge, whose checks cover it.
 
 Open-frame discards (inside ``vg_txq_top``). The shared packet buffer takes an open
 cut-through frame that no engine has popped off its queue when the writer aborts it; it

@@ -1635,6 +1635,15 @@ while the partner stops answering: one restart event, preemption off within 4 cy
 VERIFY mPackets after the link's return (the model's spacing, 1000 cycles allowed for the
 frames they wait behind), FAILED, preemptable frames whole in express format; a second
 failure with the partner answering: verification succeeds and fragmentation resumes.
+``txmm_txen``: ``cfg_tx_en_i`` toggled in short bursts and in windows of 520 to 720
+cycles under traffic from every source (express, preemptable with preemption active, MAC
+control frames on request, VERIFY and RESPOND), with always-ready, random and framer-like
+sinks: no first beat of a frame or mPacket but a CONT taken in a cycle after one with the
+enable low (the checker's ``a_txen_first`` as well), no frame left open at either input or
+the output at the end of a long window; three verification restarts inside a low window,
+the VERIFY mPacket not sent while the enable is low and sent within 100 cycles of the
+express input running empty after it rises (express frames go first by the grant order),
+then SUCCEEDED.
 ``txmm_adv``: holdAdvance and releaseAdvance read back for both rates and every
 addFragSize (ns = cycles at the rate's period rounded up; holdAdvance 8 cycles more per
 addFragSize step, at least the fragment rules' worst case at the merge output, 8 x (2 +
@@ -2306,6 +2315,19 @@ of 400 quanta, then 0 to 60 core cycles after its end a quiesce request with
 starts from the reaction time (``act_tol`` of the flow control tests, 160 cycles) after the
 frame's end until the flow control model's pause end (400 x 8 cycles), and the class served
 first resumes within ``resume_tol``; scoreboards and every statistics counter after.
+
+``top_gw10_fc_ctrl_pause``, ``top_sp10_fc_ctrl_pause`` (+far): ``FC_CTRL`` = RX_PAUSE_EN |
+TX_EN (``ethtool -A rx on tx on``), no XOFF thresholds; 40 host frames of 60 to 200 octets on
+random classes, ``MAC_CTRL.TX_EN`` 0 300 to 500 cycles after the first, a PAUSE of 400
+quanta from the far end, ``TX_EN`` 1 400 to 800 cycles into the pause and ``FC_CMD.SEND``
+100 to 300 cycles later; 2 trials without the enable toggle and 8 with it. The commanded
+PAUSE frame matches the model and starts on the line within 36 core cycles of the command
+with no data frame ahead of it (IEEE 802.3 Annex 31B.1: the PAUSE operation does not inhibit
+MAC control frames); no data frame starts from the receive path, the merge's pause to line
+bound and the transmit path after the PAUSE until the model's pause end; every frame
+intact and in order per class, every statistics counter. The sensor-port adds a phase with
+the pMAC on: verification enabled inside the pause, its VERIFY and the RESPOND to the far
+end's VERIFY go within 40 and 92 cycles.
 
 ``top_sp10_tas_guard_stream``, ``top_gw10_tas_guard_stream`` (+far): class 0 preemptable,
 class 1 express, ``MM_CTRL`` = PMAC_EN | TX_EN, addFragSize 0; the taprio list "S 01

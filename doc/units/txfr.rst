@@ -24,8 +24,6 @@ module                 function
 ``vg_txfr_slot``       one slot per cycle: preamble, beat, pad beat, gap; deficit idle
                        count and the error-end rule; padding; fault discard; underrun
                        abort; counter events
-``vg_txfr_pause``      class pause at the start slot: per class the cycles its pause has
-                       been high; holds a data frame of a class paused for 96 cycles
 ``vg_txfr_onestep``    one-step Sync: correctionField and originTimestamp of the s1 beat,
                        with the carry from a look-ahead on the beat being taken
 ``vg_txfr_fcs``        CRC of the beats with the saved state of a preempted frame, s2
@@ -192,9 +190,10 @@ Link faults, enable and counters
 * While either is set, a frame that reaches a start slot is taken at full rate and
   discarded whole, and its statistics record carries ``FAULT_DROP``. A frame that already started is
   finished, so the line never carries a cut frame; the request acts within one frame.
-* ``cfg_tx_en_i`` low: the frame in progress is finished, idle follows, and the next frame
-  waits at the merge (``mac_ready_o`` stays low); nothing is discarded. When it rises, a
-  waiting data frame of a paused class waits on until its pause ends (see "Class pause").
+* Transmit enable (``MAC_CTRL.TX_EN``) acts at the merge, which takes no first beat of a
+  frame or mPacket while it is low (TX MAC merge page, "Transmit enable"): every frame
+  whose first beat the merge has taken, the one in progress included, goes to the line,
+  then idle follows; nothing is discarded. The framer has no enable input.
 * Statistics record (``vg_txfr_stat``, ``stat_tx_*``, architecture "Statistics unit
   vg_stat_top"): one per frame, at the end of an EXPRESS frame or of the final fragment of
   a preemptable one, 3 cycles after its last word leaves the scheduler: the octets from
@@ -208,33 +207,13 @@ Link faults, enable and counters
 Class pause
 ===========
 
-``fc_pause_i`` (bit c = class c, the pause from the RX MAC's MAC control decode; bits from
-the configuration's class count on are 0) covers the place where a data frame popped by
-the selector before a pause can wait at the framer: its first beat in the merge's output
-register while ``cfg_tx_en_i`` is low. ``vg_txfr_pause`` counts per class (common cell
-``vg_high_for``) the consecutive cycles the pause has been high (a 7-bit count saturating
-at 96, registered); the start slot does not start a data frame, an EXPRESS mPacket or a
-START mPacket, whose class has been paused in each of the 96 cycles before it. The frame
-then waits with ``mac_ready_o`` low, in order with everything behind it, and starts at the
-first start slot after its pause ends. CONT, VERIFY and RESPOND mPackets are not held, nor
-the MAC control frames of the PAUSE/PFC generator: the merge labels them EXPRESS with
-class 7, and the framer knows them by class 7 together with the destination
-01-80-C2-00-00-01 in the first beat (a class-7 data frame to that address is not held
-here; the merge and the selector hold it).
-
-Reaction time: 96 cycles. The merge takes no first beat of a class paused for 64 cycles
-(TX MAC merge page, "Class pause"), so a frame it took reaches the framer at most 64
-cycles into the pause and waits there only for the framer's pad, gap and preamble slots
-(at most 16 cycles: a one-beat frame ahead of it padded to 60 octets, then the longest gap
-at ``cfg_ipg_bytes_i`` 31); it starts, as it would without the pause. The framer holds only
-a frame that has waited longer, for ``cfg_tx_en_i``. A framer that held every waiting
-frame of a paused class at once would hold every class behind it for the whole pause (the
-merge's output is in order), against the per-priority independence of PFC; with the
-reaction time the frames already on their way go, as IEEE 802.3 Annex 31B allows within
-its pause reaction time (60 pause quanta at 10 Gb/s, 480 core cycles). A data frame of a
-paused class therefore starts on the line at most 99 core cycles (96 and the 3 of the
-framer's pipeline) after the pause reaches the framer. While the framer's clock is gated
-the counts stand still; the framer is clocked whenever a beat waits at its input.
+The framer holds no frame: the class pause and ``MAC_CTRL.TX_EN`` act at the merge's
+inputs (TX MAC merge page, "Class pause" and "Transmit enable"), where a held data frame
+holds no MAC control frame, VERIFY or RESPOND mPacket. Every frame the merge hands over
+starts in the first start slot after the frames ahead of it: it waits only for the pad,
+gap and preamble slots of the frame the framer is sending and of the one frame that can
+be ahead of it in the merge's two-beat output slice. The bound from a pause at the merge
+to /S/ on ``xgmii_txd_o`` is on the TX MAC merge page ("Class pause").
 
 Start-of-frame event
 ====================
@@ -387,8 +366,6 @@ class (not covered there).
 Not built
 =========
 
-* PAUSE/PFC frame insertion: a control frame will take a start slot at a frame boundary
-  ahead of the merge stream (the slot scheduler's start condition is the place).
 * The length sideband of ``mac_*`` is carried and not used yet.
 
 Latency
@@ -402,7 +379,6 @@ beat taken to its octets on the line, offset 0                  3
 beat taken to its octets on the line, offset 4                  3 (lanes 0-3), 4 (4-7)
 last beat taken to its FCS on the line                          3 (4 for a spill)
 ``rs_tx_rf_i`` to the first remote fault word                   2 (in an idle word)
-``fc_pause_i`` high to a data frame of its class held           96 (pause reaction time)
 start slot to ``evt_sfd_o`` (offset 0)                          3 (4 at offset 4)
 start slot to ``evt_sof_o`` (s1 preamble slot)                  1
 ``evt_sof_o`` to the egress time needed on ``tx_time_*_i``      3 (with beat 2 in s1)
@@ -418,23 +394,21 @@ Timing
 ======
 
 Per stage at 390.625 MHz: the scheduler decodes the registered ``mac_*`` beat (pad and
-last-beat decisions, the class pause select and the destination compare of the start
-slot), then 6-bit adds of the deficit idle count and the error-end compare into the slot
+last-beat decisions), then 6-bit adds of the deficit idle count and the error-end compare into the slot
 registers; the CRC network runs from the ``s1`` registers into the CRC state (one
 ``vg_crc32_d64_next`` stage: an 8-octet network and the 4/2/1-octet cascade for the last
 beat); the FCS stage selects per lane among data, four FCS octets, /E/, /T/ and /I/ from
 the ``s2`` and CRC registers, and the packer adds a 2:1 lane select and the ordered-set
 substitution before the output registers. ``make synth-unit-txfr`` (Yosys onto ASAP7 RVT
 cells, OpenSTA at the slow corner, the unit's own constraints with 30% of the period at
-the ports; the unit has no configuration parameter): 6,644 cells, 766 flip-flops, 19
-clock gates; worst register-to-register setup slack 1,120.4 ps at 2,560 ps
-(``u_onestep.frac_q`` through the one-step select and the CRC cascade into the CRC state,
-29 levels); worst path through the ports 444.9 ps (``mac_bytes_i`` into the CRC state, 29
-levels). The scheduler's own endpoints: 947.0 ps into the gap count and 1,025.6 ps into
-the slot state (from ``mac_eof_i``: last-word decision, deficit idle count, error-end
-compare), 1,214.6 ps into ``mac_ready_o``'s register (from ``mac_data_i``: the
-destination compare of the pause hold into the start decision). Before placement, not a
-sign-off figure.
+the ports; the unit has no configuration parameter, and both ``SYN_CFG`` settings give
+the same netlist): 6,506 cells, 709 flip-flops, 19 clock gates; worst
+register-to-register setup slack 1,060.2 ps at 2,560 ps (``u_slot.s1_data_q`` through the
+CRC network into the CRC state, 27 levels); worst path through the ports 361.8 ps
+(``mac_bytes_i`` into the CRC state, 29 levels). The scheduler's own endpoints: 903.6 ps
+into the gap count and 977.5 ps into the slot state (from ``mac_eof_i``: last-word
+decision, deficit idle count, error-end compare), 1,532.1 ps into ``mac_ready_o``'s
+register (from ``mac_valid_i``). Before placement, not a sign-off figure.
 
 Checkers
 ========
@@ -445,9 +419,7 @@ Checkers
   known, /S/ only on lane 0 or 4 and at most one per word, /S/ and /T/ alternate (one
   frame at a time on the line), only /E/ or /T/ as control inside a frame, at least 5 gap
   octets, five 0x55 after /S/; no /S/ in the word after a word that holds /E/ (so every
-  word before an S block is a C, T or D block for the PCS); no first beat of a data frame
-  (EXPRESS other than a MAC control frame, or START) taken while its class has been paused
-  in each of the 96 cycles before its start slot.
+  word before an S block is a C, T or D block for the PCS).
 * ``vg_txfr_slot_chk``: known state, ``mac_ready_o`` high only in beat slots or while
   discarding and always in beat slots, a start only in a start slot with a sof beat and
   followed by a beat slot, consistent slot flags, gap count in range.
@@ -493,9 +465,9 @@ With preemption built, the framer unit tests (``make test-txfr_basic`` ...
 express frames and VERIFY/RESPOND between them) ran in smoke simulations outside the
 suite, parsed independently with zlib's crc32 (see the TX MAC merge page).
 
-With the error-end rule and the class pause: the thirteen framer unit tests (``make
-test-txfr_basic`` ... ``test-txfr_onestep_mpkt``) pass with the new checker properties
-bound; the unit bench's gap model applies step 5 of "Deficit idle count", and
+With the error-end rule: the thirteen framer unit tests (``make test-txfr_basic`` ...
+``test-txfr_onestep_mpkt``) passed with the new checker properties bound; the unit
+bench's gap model applies step 5 of "Deficit idle count", and
 ``txfr_err`` (200 frames at gap 12, 40 % of them ending with /E/) fails on the rule's
 absence (``a_no_start_after_err``) and passes with it. Top-level tests that pass:
 ``top_gw25_express_start`` (worst 27, mean 18.12 core cycles), ``top_gw25_throughput`` and
@@ -506,11 +478,11 @@ absence (``a_no_start_after_err``) and passes with it. Top-level tests that pass
 ``top_gw25_fc_rx_pause``, ``top_gw10_fc_rx_pfc``, ``top_gw25_fc_rx_pfc``,
 ``top_gw10_fc_pmac``, ``top_gw25_fc_pmac``, ``top_gw10_fc_tx_xoff``,
 ``top_gw25_fc_tx_xoff``, and ``top_gw10_pwr_quiesce_pfc``, ``top_gw10_pwr_qsc_race``,
-``top_gw25_pwr_qsc_race``, ``top_gw25_quiesce_time``, ``top_gw10_pwr_quiesce_wake``. A
-smoke simulation outside the suite drove random class pauses into the unit bench
-(frames held at the framer, contents and order intact, no checker failure; with the
-framer's hold removed, ``a_pause_start`` failed). The margins of the reaction time were
-measured at the top level (TX MAC merge page, "What was run"). No test of
-the suite holds a frame at the framer for a pause yet: the tests of the error end after a
-queued frame and of a frame held across a pause are written from the specification
-separately.
+``top_gw25_pwr_qsc_race``, ``top_gw25_quiesce_time``, ``top_gw10_pwr_quiesce_wake``.
+
+With the transmit enable and the class pause at the merge (the framer has neither
+input): lint, the elaboration check and the synthesis above; the thirteen framer unit
+tests pass, ``txfr_txen`` now expecting every handed-over frame at its deficit idle count
+slot while the bench's enable is low (the bench's merge, ``+TXMM``, takes the enable), with
+the checker's ``a_start_wait`` (a first beat waits at most 16 cycles for its start slot).
+The top-level tests of this run are listed on the TX MAC merge page ("What was run").

@@ -48,6 +48,8 @@ Structure
                vg_txmm_verify: verify state, timer,  --+
                RESPOND queue, mPacket beats (m_*)
   hold_req_i --> hold_q --> hold_eff_q (hold in force) --> pmac, arbiter
+  fc_pause_i --> vg_txmm_pause (held), cfg_tx_en_i --> txen_q: first beats that may not
+                 go --> go registers, arbiter, cut
   sts_rx_q_cells_i, FC_CMD --> vg_txmm_fcgen: XOFF/XON, frame beats (f_*) --> arbiter
 
 =====================  ================================================================
@@ -66,9 +68,9 @@ module                 function
                        addFragSize, registered
 ``vg_txmm_pause``      class pause: per class the cycles its pause has been high; a
                        class paused for 64 cycles is held
-``vg_txmm_top``        express labels, hold register, the grant and the go registers,
-                       the output register slice, ``evt_mm_frag_tx_o`` and
-                       ``evt_mm_hold_o``
+``vg_txmm_top``        express labels, hold register, transmit enable register, the grant
+                       and the go registers, the output register slice,
+                       ``evt_mm_frag_tx_o`` and ``evt_mm_hold_o``
 ``vg_reg_slice``       common cell, 105 bits: the 97 stream bits and 8 label bits
 =====================  ================================================================
 
@@ -79,10 +81,12 @@ Four sources: MAC control frames (F, from ``vg_txmm_fcgen``), express input (E),
 VERIFY/RESPOND mPackets (M) and preemptable input (P).
 A registered grant (``grant_q``) chooses the source whose ready is raised:
 ``tx_e_ready_o = s_ready & (grant = E) & e_go_q``, ``tx_p_ready_o = s_ready & (grant = P)
-& p_go_q``, M moves a beat when granted and ``s_ready`` (the output slice's registered
-ready); the go registers are described under "Class pause" (without a pause, ``e_go_q`` is
-1 and ``p_go_q`` is ``busy_q | ~hold_eff_q``). No input valid reaches a ready in the same
-cycle. ``busy_q`` is set from the first to the last beat of the granted mPacket.
+& p_go_q``, M and F move a beat when granted and ``s_ready`` (the output slice's
+registered ready), a first beat only with ``txen_q``; the go registers are described
+under "Class pause" and "Transmit enable" (without a pause and with the transmit enable
+high, ``e_go_q`` is 1 and ``p_go_q`` is ``busy_q | ~hold_eff_q``). No input valid reaches
+a ready in the same cycle. ``busy_q`` is set from the first to the last beat of the
+granted mPacket.
 
 * Inside an mPacket the grant does not move.
 * At the end beat of any mPacket the grant moves to F when a MAC control frame waits, else
@@ -90,11 +94,12 @@ cycle. ``busy_q`` is set from the first to the last beat of the granted mPacket.
   an express frame with no MAC control frame waiting it stays on E.
 * Between mPackets (``busy_q`` low, no beat moving) the grant moves to the first source
   with a beat: F, E, then M, then P (not while a hold is in force).
-* A first beat of a data frame whose class is held (paused for the reaction time) counts
-  as no beat for these rules (see "Class pause").
+* A first beat that may not go counts as no beat for these rules: a data frame's whose
+  class is held (paused for the reaction time, see "Class pause"), and any source's while
+  the transmit enable is low (see "Transmit enable").
 * A waiting MAC control frame cuts a preemptable frame as a waiting express frame does
-  (``vg_txmm_pmac`` sees the waiting express beat, unless it is the first beat of a held
-  class, OR the generator's valid).
+  (``vg_txmm_pmac`` sees the waiting express beat OR the generator's valid, each only
+  when its first beat may go).
 * A P mPacket starts only while no hold is in force; once started it runs to its end beat,
   which ``vg_txmm_pmac`` places at the next allowed boundary.
 
@@ -106,11 +111,12 @@ Class pause
 
 ``fc_pause_i`` (level, bit c = class c: the RX MAC's pause, the selector's ``pause_i``)
 holds data frames that the selector popped before a pause took effect and that then wait:
-at the queue engine (the quiesce hold) or at the merge input behind the other input's
-frames. ``vg_txmm_pause`` counts per class (common cell ``vg_high_for``) the consecutive
-cycles the pause has been high (7 bits, saturating at 64) and marks a class *held* once it
-has been paused in each of the last 64 cycles (registered, with its value for the next
-cycle). A first beat (``tx_e_sof_i`` or ``tx_p_sof_i``) of a held class:
+at the queue engine (the quiesce hold), at the merge input behind the other input's
+frames, or at the merge input while the transmit enable is low. ``vg_txmm_pause`` counts
+per class (common cell ``vg_high_for``) the consecutive cycles the pause has been high (7 bits,
+saturating at 64) and marks a class *held* once it has been paused in each of the
+last 64 cycles (registered, with its value for the next cycle). A first beat
+(``tx_e_sof_i`` or ``tx_p_sof_i``) of a held class:
 
 * is not taken: the ready of its input stays low;
 * is passed over by the grant (at an mPacket end and between mPackets), which moves to
@@ -128,10 +134,30 @@ when nothing holds it (the selector and read pipelines and the words of the fram
 it in the engine's prefetch: the buffer takes an engine's next pop only once every word of
 its previous frame has been requested; TX queue manager page, "Read side"), and goes as it
 did without the rule, so the other classes of its input are not held behind it (the PFC
-case: one priority paused, the others keep sending). A frame that waited longer than the reaction time (the quiesce
-hold, a long frame of the other input) is held until its pause ends. A data frame of a
-held class's first beat is never taken from cycle 64 of the pause on; its /S/ would be on
-the line about 10 cycles after the take (framer and output slice).
+case: one priority paused, the others keep sending). A frame that waited longer than the
+reaction time (the quiesce hold, a long frame of the other input, ``MAC_CTRL.TX_EN``
+low) is held until its pause ends; the framer holds no frame.
+
+Pause to line. With ``fc_pause_i[c]`` high from cycle t, no first beat of class c is
+taken from cycle t + 64 on. One taken in cycle t + 63 goes into the output slice, which
+can hold one more beat ahead of it: a one-beat frame A at the slice's head since t + 63,
+while the framer, having taken the beat of the frame before A (a one-beat frame too, the
+longest case) in t + 62, still sends that frame's 7 pad slots and S gap slots. With
+S = floor((TX_IPG + 15) / 8) (``cfg_ipg_bytes_i``, below 8 as 8: the most gap slots
+after a 4-octet last word, at lane offset 4 with a deficit of 3), A's start slot is at
+t + 69 + S at the latest, its beat at t + 70 + S, the frame's own start slot at
+t + 77 + 2S and its /S/ on the framer's ``xgmii_txd_o`` 3 cycles later:
+
+* at most t + 80 + 2S: t + 86 at the default gap of 12 octets (S = 3), t + 90 at 31
+  (S = 5), t + 84 at 8 (S = 2); longer or unpadded frames ahead leave less.
+
+This is inside the pause reaction time that IEEE 802.3 Annex 31B allows (60 pause quanta
+at 10 Gb/s, 480 core cycles).
+
+A smoke simulation outside the suite (merge and framer, a stream of one-beat frames of 1
+to 8 octets, padded, every third one of a paused class, 150 pauses at spread phases)
+measured 90, 85 and 84 core cycles from the pause's first cycle to the latest such /S/
+at gaps 31, 12 and 8, and no first beat of the class taken 64 or more cycles into a pause.
 
 The readies stay ANDs of registers: the class of a beat cannot reach a ready in the cycle
 the beat arrives. Each input has a go register (``e_go_q``, ``p_go_q``) loaded with the
@@ -160,9 +186,38 @@ beat is taken in the cycle after that at the latest, as with no express frame wa
 under the same pause; a held preemptable frame keeps no express frame, MAC control frame
 or VERIFY/RESPOND mPacket from the grant either. A data frame whose first beat is already
 in the output slice when its class becomes held has been taken: it goes on to the framer,
-which starts it after its pad and gap slots, or holds it if it waits there for
-``cfg_tx_en_i`` and the pause lasts 96 cycles (the TX framer page, "Class pause"); a frame
-held there holds the output slice, in order, and everything behind it.
+which starts it after the pad, gap and preamble slots ahead of it ("Pause to line").
+
+Transmit enable
+---------------
+
+``cfg_tx_en_i`` (``MAC_CTRL.TX_EN``, level) is registered once (``txen_q``: its value in
+the cycle before). The merge takes the first beat of a frame or mPacket from any source
+(an express frame, a preemptable START or EXPRESS, a MAC control frame of
+``vg_txmm_fcgen``, VERIFY, RESPOND) in cycle t only if ``cfg_tx_en_i`` was high in cycle
+t - 1. Such a first beat is treated as one of a held class: it is not taken, the grant
+passes over it and it causes no cut (a preemptable frame at the merge input is then cut
+only for a hold). Not held: the beats after a first beat and the CONT of a preempted frame
+(its first beat is no ``sof`` of the frame), so a frame or mPacket that has started
+finishes, and a preempted frame's continuation goes while every first beat waits.
+
+For the two data inputs the enable enters the go registers as a held class does: the
+per-class vector that the beat's class selects is ``held`` OR NOT ``txen_q``, and its value
+for the next cycle, ``held_nx`` OR NOT ``cfg_tx_en_i``, feeds the go registers. The readies
+stay ANDs of registers, and the class select into the grant and the cut keeps its depth
+(the OR is on the register side of the select). The MAC control and VERIFY/RESPOND beats
+come from registers of the generator and the verify block: their valid towards the grant
+and the slice, and the generator's ready, are ANDed with ``txen_q`` OR NOT ``sof``.
+
+With the enable low the merge hands over no new frame; every frame or mPacket whose first
+beat it has taken goes to the line through the framer, then the line is idle. When it is
+high again from cycle r, a waiting first beat is taken in cycle r + 1 when the grant is
+on its source (its go register was set in r), else in r + 2 (the grant moves in r + 1),
+under the rules above (class pause, hold, grant order). The selector stops new pops 3
+cycles after the enable falls (transmission selector page); a frame it popped in those
+cycles waits at the merge input. A change of ``cfg_tx_en_i`` clears ``sts_idle_o`` at once,
+as one of ``link_ok_i`` does, so that a gated merge is clocked and ``txen_q`` and the go
+registers follow the enable before a beat arrives.
 
 PAUSE/PFC generator (``vg_txmm_fcgen``)
 =======================================
@@ -421,7 +476,12 @@ Core cycles, by the pipeline's construction:
 * Class pause: ``fc_pause_i`` high from cycle t holds first beats of its class from cycle
   t + 64; ``fc_pause_i`` low in cycle t lets a waiting first beat go in t + 1. While any
   class is held a first beat that arrives at an idle input is taken one cycle later than
-  otherwise (none of the figures below is measured with a pause in force).
+  otherwise (none of the figures below is measured with a pause in force). A frame of
+  the class has its /S/ on the framer's output by t + 80 + 2 x floor((TX_IPG + 15) / 8)
+  at the latest: t + 86 at a gap of 12, t + 90 at 31 ("Pause to line").
+* Transmit enable: ``cfg_tx_en_i`` low in cycle t - 1 holds every first beat in cycle t
+  (1 cycle, the ``txen_q`` register); high from cycle r, a waiting first beat is taken in
+  r + 1 (grant on its source) or r + 2.
 
 Express-start budget of the specification (40 core cycles from the cycle an express frame
 becomes eligible at the selector to its /S/ block at ``scr_blk_q``, with a 1518-byte
@@ -449,18 +509,22 @@ Timing
 ======
 
 ``make synth-unit-txmm`` (Yosys onto ASAP7 RVT cells, OpenSTA at the slow corner, gateway
-parameters, the unit's own constraints with 30% of the period at the ports): 3,971 cells,
-761 flip-flops, 8 clock gates; worst register-to-register setup slack 1,711.9 ps at
-2,560 ps (16 levels, the generator's refresh count into its time register), worst path
-through the ports 924.5 ps (``link_ok_i`` to ``sts_idle_o``, 2 levels: the port budgets
-take 60% of the period). The arbiter's endpoints: 1,304.6 ps into ``grant_q``, 1,394.5 ps
-into the go registers, 1,441.7 ps into the output slice (all from ``tx_e_cls_i``: the held
-class of the waiting express beat into the cut and the grant); the pause counters
-1,669.1 ps. Before placement, not a sign-off figure. The deepest logic is the cut
-decision (registered ``cut_ok_q`` AND the waiting express valid that is not held)
-feeding the end label, the grant and the slice, and the yield: the next beat count, a
-6-bit subtract, a 14-bit compare and a 14-bit add into the output register; the fragment
-rules are constant compares on registers and a 14-bit decrement per beat.
+parameters, the unit's own constraints with 30% of the period at the ports): 4,021 cells,
+762 flip-flops, 8 clock gates; worst register-to-register setup slack 1,712.8 ps at
+2,560 ps (18 levels, the output slice's ready register into the yield register of
+``vg_txmm_pmac``), worst path through the ports 905.3 ps (``cfg_tx_en_i`` to
+``sts_idle_o``, 2 levels: the port budgets take 60% of the period). The arbiter's
+endpoints: 1,313.4 ps into ``grant_q``, 1,320.0 ps into the go registers (both from
+``tx_e_cls_i``: the class of the waiting express beat into the held or disabled select),
+1,375.9 ps into the output slice (from ``tx_p_valid_i``); ``txen_q`` 1,743.3 ps; the pause
+counters 1,669.1 ps. With the sensor-port parameters (``SYN_CFG=sensor_port``): 3,062
+cells, 612 flip-flops, 8 clock gates, 1,638.3 ps register to register, 906.4 ps through
+the ports (``cfg_tx_en_i`` to ``sts_idle_o``). Before placement, not a sign-off figure.
+The deepest logic is the cut decision (registered ``cut_ok_q`` AND the waiting express
+valid that is not held) feeding the end label, the grant and the slice, and the yield: the
+next beat count, a 6-bit subtract, a 14-bit compare and a 14-bit add into the output
+register; the fragment rules are constant compares on registers and a 14-bit decrement per
+beat.
 
 Checkers
 ========
@@ -568,36 +632,64 @@ frame no longer causes. With the reaction time raised so that nothing was held a
 first beat of a paused class logged with its class's paused cycles,
 ``top_gw10_fc_rx_pfc``, ``top_gw10_fc_rx_pause``, ``top_gw10_fc_pmac`` and
 ``top_gw10_pwr_quiesce_pfc`` took such beats at most 30 cycles into the pause at the merge
-and 34 at the framer (the frames popped just before the pause), against the 64 and 96 of
-the reaction times (a smoke run, not in the suite). The top-level tests listed on the TX framer page ("What was run",
+(the frames popped just before the pause), against the reaction time of 64 (a smoke run,
+not in the suite). The top-level tests listed on the TX framer page ("What was run",
 the same run) pass, among them ``top_gw10_fc_rx_pfc`` and ``top_gw25_fc_rx_pfc`` (the other
 class keeps starting frames while one priority is paused), ``top_gw10_mm_loopback``,
 ``top_sp10_mm_loopback``, ``top_gw10_preempt_points``, ``top_gw25_preempt_points`` and
 ``top_gw10_preempt_hold``. With the hold taking effect one cycle after the pause (no
 reaction time) ``top_gw10_fc_rx_pfc`` failed: the frames popped just before the pause held
-the express input, and the other class started no frame for the whole pause. The tests of
-frames held across a pause (quiesce hold, ``MAC_CTRL.TX_EN``) are written from the
-specification separately.
+the express input, and the other class started no frame for the whole pause.
+
+With the transmit enable at the merge ("Transmit enable"; the framer holds no frame):
+``make lint``, ``make elab`` and the synthesis of "Timing" (both parameter sets); the ten
+merge unit tests and ``txmm_txen`` pass, and the thirteen framer unit tests (TX framer
+page, "What was run"). Top-level tests that pass: 37 of the 40 whose names contain ``fc_``, ``mm_`` or
+``prio`` (the other three, ``top_*_taprio_stats``, are known failures and fail on the same
+max-SDU counts), among them ``top_gw10_fc_pause_held`` and ``top_sp10_fc_pause_held``
+(frames held across a pause by the quiesce hold and by ``MAC_CTRL.TX_EN``); and
+``top_gw10_loopback``, ``top_gw25_loopback``, ``top_sp10_loopback``, ``top_gw10_random``,
+``top_sp10_random``, ``top_gw25_throughput``, ``top_sp10_throughput``,
+``top_gw25_mixed_throughput``, ``top_gw25_express_start`` (worst 27, mean 18.20 core
+cycles), ``top_gw10_ct_latency``, ``top_gw25_ct_latency``, ``top_sp10_ct_latency``,
+``top_gw10_preempt_points``, ``top_gw25_preempt_points``, ``top_gw10_preempt_hold``,
+``top_gw10_tas_hold``, ``top_gw25_tas_hold``, ``top_gw10_tas_guard_stream``,
+``top_sp10_tas_guard_stream``, ``top_gw25_idle_gate``, ``top_sp10_idle_gate``,
+``top_gw25_quiesce_time``, ``top_gw10_pwr_quiesce_pfc``, ``top_gw10_pwr_quiesce_traffic``,
+``top_gw25_pwr_quiesce_traffic``, ``top_sp10_pwr_quiesce_traffic``,
+``top_gw10_pwr_quiesce_wake``, ``top_gw10_pwr_gate_wake``, ``top_gw25_pwr_gate_wake``,
+``top_gw10_pwr_qsc_race``, ``top_gw25_pwr_qsc_race``, ``top_sp10_pwr_qsc_race``,
+``top_gw10_reset``, ``top_gw10_drv``, ``top_sp10_drv``, ``top_gw10_regs`` and
+``top_sp10_regs``. Smoke simulations outside the suite (merge and framer, no checkers):
+the input of the rule that the PAUSE operation does not inhibit MAC control frames (IEEE
+802.3 Annex 31B.1): 40 frames of 60 to 200 octets, the enable low, every class paused for
+3,200 cycles, the enable high 600 cycles in and a software PAUSE request 100 to 300 cycles
+later, 8 seeds: the MAC control frame's /S/ 7 cycles after the request, no data frame
+started inside the pause or while the enable was low, all 40 sent; random enable changes
+under express and preemptable traffic with preemption active, holds, software requests and
+class pauses, 4 seeds of 600 frames: no first beat of any source taken in a cycle after
+one with the enable low, 119 to 157 CONTs taken in such cycles, every frame sent; and the
+sweep of "Pause to line". No test of the suite measures the pause-to-line bound at this
+unit; ``top_gw10_fc_ctrl_pause`` and ``top_sp10_fc_ctrl_pause`` check it from the far
+end's PAUSE, the receive and transmit paths added, and fail on the tree before the enable
+moved to the merge (the commanded PAUSE frame 2,198 to 2,547 core cycles after the
+command).
 
 Known weaknesses
 ================
 
+* VERIFY and RESPOND come after express frames in the grant order, so under express
+  traffic that keeps a frame waiting at every mPacket end they wait without limit
+  (``txmm_txen`` stops its express source after a low window for that reason).
 * The generator's start logic (XOFF state, wanted state, change vector, time multiplexer
   into the frame registers) is one stage; it meets the clock with 1.2 ns to spare before
   placement (Timing).
 * A change of ``cfg_fc_tx_mode_i`` while a class is in XOFF leaves what the far end was
   told in the other mode's state: change the mode only while no class is in XOFF (the
   driver's ``vg_mac_set_pause`` and ``vg_mac_set_pfc`` do not check it).
-* The merge output carries no flag for a MAC control frame: the framer's statistics record
-  (``VG_STAT_TXF_CTRL``, ``VG_STAT_TXF_PAUSE``) has to recognise it (class 7, destination
-  and 0x8808), and so does the framer's class pause (class 7 and the destination
-  01-80-C2-00-00-01, so a class-7 data frame to that address is not held at the framer),
-  or get a label added to ``mac_*``.
 * A class paused for the reaction time holds its input's stream: express frames of other
   classes behind a held express frame wait with it (the queue manager's engine is in
-  order), and a frame held at the framer (it waited there for ``cfg_tx_en_i``) holds the
-  merge's output and everything behind it, MAC control frames included, until its pause
-  ends.
+  order).
 * A software request waits while automatic frames keep being due (a refresh at a short
   interval).
 

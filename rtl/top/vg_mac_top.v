@@ -821,17 +821,13 @@ module vg_mac_top #(
   wire                      unused_fc_stat = &{1'b0, stat_rx_ctrl, stat_rx_pause, stat_rx_unsup};
 
   assign fc_pause = rxmac_fc_pause[NC-1:0];
-  // the framer's class pause input is eight bits wide; classes from NUM_CLASSES on never pause
-  wire [7:0] fc_pause_8;
   // a paused class holds queued frames: the quiesce sequencer's deny reason 2 when draining
-  wire       qsc_paused = |(fc_pause & txq_q_nonempty);
+  wire qsc_paused = |(fc_pause & txq_q_nonempty);
 
+  // the decode's bits from NUM_CLASSES on are not used (no such class)
   generate
     if (NC < 8) begin : g_fc_pause_unused
       wire unused_fc_pause = &{1'b0, rxmac_fc_pause[7:NC]};
-      assign fc_pause_8 = {{(8 - NC) {1'b0}}, fc_pause};
-    end else begin : g_fc_pause_all
-      assign fc_pause_8 = fc_pause;
     end
   endgenerate
 
@@ -985,6 +981,7 @@ module vg_mac_top #(
       .rx_verify_i            (txmm_rx_verify),
       .rx_respond_i           (txmm_rx_respond),
       .fc_pause_i             (fc_pause),
+      .cfg_tx_en_i            (cfg_tx_en),
       .sts_verify_o           (mm_sts_verify),
       .sts_tx_active_o        (sts_mm_tx_active),
       .evt_verify_done_o      (evt_mm_verify),
@@ -1075,11 +1072,9 @@ module vg_mac_top #(
       .mac_final_i     (mac_final),
       .xgmii_txd_o     (xgmii_txd),
       .xgmii_txc_o     (xgmii_txc),
-      .cfg_tx_en_i     (cfg_tx_en),
       .cfg_pad_en_i    (cfg_pad_en),
       .cfg_ipg_bytes_i (cfg_ipg_bytes),
       .cfg_onestep_en_i(cfg_ptp_onestep_en),
-      .fc_pause_i      (fc_pause_8),
       .tx_time_valid_i (tsu_tx_time_valid),
       .tx_time_sec_i   (tsu_tx_time_sec),
       .tx_time_ns_i    (tsu_tx_time_ns),

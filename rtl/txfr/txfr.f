@@ -1,5 +1,4 @@
 +incdir+rtl/stat
-rtl/txfr/vg_txfr_pause.v
 rtl/txfr/vg_txfr_slot.v
 rtl/txfr/vg_txfr_onestep.v
 rtl/txfr/vg_txfr_fcs.v

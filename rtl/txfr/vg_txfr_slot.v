@@ -8,8 +8,9 @@
 // lands on lane 0 or 4 of the earliest slot allowed by the average gap; after a frame that
 // ends with /E/ no /S/ goes into the word after the last word that holds /E/. Frames that
 // start while a link fault is signalled are taken and discarded whole; a beat missing inside
-// a frame ends it as an abort word (/E/) and the rest of the frame is discarded. A data
-// frame does not start while pause_hold_i (its class paused) is set.
+// a frame ends it as an abort word (/E/) and the rest of the frame is discarded. Every
+// other frame the merge hands over starts in the first start slot (transmit enable and
+// class pause act at the merge).
 // Latency: 1 cycle (decision to s1_* registers).
 // Handshake: mac_ready_o is a register, high only in beat slots and while discarding. A
 // frame starts when mac_valid_i and mac_sof_i are seen with mac_ready_o low in a start
@@ -36,13 +37,10 @@ module vg_txfr_slot (
     input  wire [ 1:0] mac_frag_cnt_i,
     input  wire        mac_final_i,
     // configuration and reconciliation sublayer requests
-    input  wire        cfg_tx_en_i,
     input  wire        cfg_pad_en_i,
     input  wire [ 4:0] cfg_ipg_bytes_i,
     input  wire        rs_tx_rf_i,
     input  wire        rs_tx_idle_i,
-    // the frame whose sof beat is on mac_* is a data frame of a paused class: do not start it
-    input  wire        pause_hold_i,
     // slot towards the FCS stage (registered)
     output wire        s1_frm_o,          // slot holds frame content (preamble, beat, abort)
     output wire        s1_pre_o,          // preamble word
@@ -97,7 +95,6 @@ module vg_txfr_slot (
   // ---- registered configuration and requests ----
   reg         rf_q;
   reg         idle_q;
-  reg         txen_q;
   reg         pad_en_q;
   reg  [ 4:0] ipg_q;
   reg  [ 4:0] ipg_d;
@@ -223,8 +220,8 @@ module vg_txfr_slot (
   assign fault = rf_q | idle_q;
   assign wait_slot = (st_q == ST_WAIT) & ~drain_q;
   assign sof_seen = mac_valid_i & mac_sof_i;
-  // cfg_tx_en_i low holds a waiting frame; a link fault discards it
-  assign start = wait_slot & sof_seen & txen_q & ~fault & ~pause_hold_i;
+  // a link fault discards a waiting frame
+  assign start = wait_slot & sof_seen & ~fault;
   assign drop = wait_slot & sof_seen & fault;
   // a beat without sof where a frame must start is discarded up to its eof
   assign stray = wait_slot & mac_valid_i & ~mac_sof_i;
@@ -443,7 +440,6 @@ module vg_txfr_slot (
     if (!rst_ni) begin
       rf_q       <= 1'b0;
       idle_q     <= 1'b0;
-      txen_q     <= 1'b0;
       pad_en_q   <= 1'b0;
       ipg_q      <= VG_IPG_DFLT[4:0];
       st_q       <= ST_WAIT;
@@ -468,7 +464,6 @@ module vg_txfr_slot (
     end else begin
       rf_q       <= rs_tx_rf_i;
       idle_q     <= rs_tx_idle_i;
-      txen_q     <= cfg_tx_en_i;
       pad_en_q   <= cfg_pad_en_i;
       ipg_q      <= ipg_d;
       st_q       <= st_d;

@@ -5,18 +5,18 @@
 // core cycle: /S/ and preamble with the SFD (or SMD and fragment count), the frame octets
 // padded with zeros to 60 when cfg_pad_en_i, the FCS (or mCRC) from vg_crc32_d64, /T/,
 // then the inter-packet gap by deficit idle count, /S/ on lane 0 or 4 only. Stages:
-// vg_txfr_slot (slot schedule, s1; vg_txfr_pause holds data frames of paused classes),
-// vg_txfr_onestep (one-step Sync rewrite, in s1), vg_txfr_fcs (CRC, s2, FCS append),
-// vg_txfr_xgmii (lane offset, remote fault ordered sets, output registers), vg_txfr_sfd
-// (start-of-frame event: evt_sfd_o while the word with the SFD/SMD is on xgmii_txd_o).
+// vg_txfr_slot (slot schedule, s1), vg_txfr_onestep (one-step Sync rewrite, in s1),
+// vg_txfr_fcs (CRC, s2, FCS append), vg_txfr_xgmii (lane offset, remote fault ordered
+// sets, output registers), vg_txfr_sfd (start-of-frame event: evt_sfd_o while the word
+// with the SFD/SMD is on xgmii_txd_o).
 // Latency: a sof beat seen in cycle t (mac_ready_o low) puts /S/ on xgmii_txd_o in cycle
 // t+3; a beat taken in cycle u leaves in cycle u+3 (offset 0), or in lanes 4-7 of cycle u+3
 // and lanes 0-3 of cycle u+4 (offset 4). The statistics record follows the frame's last
 // word by 2 cycles.
 // Handshake: mac_ready_o is a register, high only in the cycles that take a frame beat
 // (or discard one), low while preamble, pad, FCS and gap are sent; a missing beat inside a
-// frame ends it with /E/. cfg_tx_en_i low, or a pause of its class, holds the next frame;
-// rs_tx_rf_i or rs_tx_idle_i discard frames that would start, and count them.
+// frame ends it with /E/. Every frame that reaches a start slot starts (MAC_CTRL.TX_EN and
+// the class pause act at the merge); rs_tx_rf_i or rs_tx_idle_i discard it and count it.
 // Clock domain: clk_core_i. Reset: asynchronous, active low; XGMII idle from reset.
 // Parameters: none. cfg_ipg_bytes_i below 8 acts as 8.
 module vg_txfr_top (
@@ -43,13 +43,9 @@ module vg_txfr_top (
     output wire [63:0] xgmii_txd_o,
     output wire [ 7:0] xgmii_txc_o,
     // configuration
-    input  wire        cfg_tx_en_i,
     input  wire        cfg_pad_en_i,
     input  wire [ 4:0] cfg_ipg_bytes_i,
     input  wire        cfg_onestep_en_i,  // one-step Sync: egress time inserted
-    // class pause (level, bit c = class c): a data frame (EXPRESS or START) does not start
-    // once its class has been paused for 96 cycles, also after cfg_tx_en_i rises
-    input  wire [ 7:0] fc_pause_i,
     // egress time of every early start-of-frame event from the time-stamp unit (one-step),
     // 3 cycles after evt_sof_o
     input  wire        tx_time_valid_i,
@@ -127,7 +123,6 @@ module vg_txfr_top (
   // The length sideband of the merge stream is not used by the framer (PAUSE/PFC frames
   // come from the merge, which pads nothing: the framer pads and appends the FCS).
   wire        unused_sideband = ^{mac_len_i};
-  wire        pause_hold;  // the frame at the start slot is of a paused class
 
   vg_txfr_slot u_slot (
       .clk_i           (clk_core_i),
@@ -146,12 +141,10 @@ module vg_txfr_top (
       .mac_smd_idx_i   (mac_smd_idx_i),
       .mac_frag_cnt_i  (mac_frag_cnt_i),
       .mac_final_i     (mac_final_i),
-      .cfg_tx_en_i     (cfg_tx_en_i),
       .cfg_pad_en_i    (cfg_pad_en_i),
       .cfg_ipg_bytes_i (cfg_ipg_bytes_i),
       .rs_tx_rf_i      (rs_tx_rf_i),
       .rs_tx_idle_i    (rs_tx_idle_i),
-      .pause_hold_i    (pause_hold),
       .s1_frm_o        (s1_frm),
       .s1_pre_o        (s1_pre),
       .s1_dat_o        (s1_dat),
@@ -178,16 +171,6 @@ module vg_txfr_top (
       .drop_tsreq_o    (drop_tsreq),
       .drop_tsid_o     (ts_drop_tsid_o),
       .drop_cls_o      (ts_drop_cls_o)
-  );
-
-  vg_txfr_pause u_pause (
-      .clk_i     (clk_core_i),
-      .rst_ni    (rst_core_ni),
-      .fc_pause_i(fc_pause_i),
-      .mac_cls_i (mac_cls_i),
-      .mac_kind_i(mac_kind_i),
-      .mac_da_i  (mac_data_i[47:0]),
-      .hold_o    (pause_hold)
   );
 
   assign evt_ts_drop_o = evt_fault_drop & drop_tsreq;

@@ -9,16 +9,16 @@
 // allow it. A registered grant selects the source whose ready is raised: at the end of an
 // mPacket it moves to a waiting MAC control frame, else to a waiting express frame;
 // between mPackets the order is MAC control, express, VERIFY/RESPOND, preemptable. While a
-// hold is in force no preemptable mPacket starts. A data frame's first beat of a class
-// paused for 64 cycles (fc_pause_i) is not taken, is passed over and causes no cut. To the
-// selector: the open preemptable frame and its yield octets (vg_txmm_pmac), preemption
-// active, holdAdvance and releaseAdvance (vg_txmm_adv); a link failure restarts verification.
+// hold is in force no preemptable mPacket starts. A first beat that may not go is not
+// taken, is passed over and causes no cut: any source's while cfg_tx_en_i is low, a data
+// frame's while its class is paused (fc_pause_i). To the selector: the open preemptable
+// frame, its yield octets, preemption active, holdAdvance and releaseAdvance.
 // Latency: 1 cycle from a tx_e_*/tx_p_* beat to mac_* (output register slice); an express
-// frame waiting behind a preemptable mPacket is taken the cycle after the cut beat; while
-// a class is held a first beat that arrives waits one cycle. Pause reaction: no first
-// beat of class c is taken once fc_pause_i[c] has been high for the 64 cycles before.
-// Handshake: AXI4-Stream rules on all three streams; tx_e_ready_o and tx_p_ready_o are
-// ANDs of registers (grant, slice space, per-source go); mac_valid_o is a register.
+// frame waiting behind a preemptable mPacket is taken the cycle after the cut beat. A first
+// beat is taken in cycle t only if cfg_tx_en_i was high in t-1 and, for a data frame, its
+// class was not paused in all of t-64..t-1; while a class is held, a first beat that
+// arrives waits one cycle. Handshake: AXI4-Stream on all three streams; tx_e_ready_o and
+// tx_p_ready_o are ANDs of registers (grant, slice space, go); mac_valid_o is a register.
 // Clock domain: clk_core_i. Reset: asynchronous, active low; empty, grant on express.
 // Parameters: NUM_CLASSES 2..8 (classes of fc_pause_i; the class field selects its bit).
 module vg_txmm_top #(
@@ -85,6 +85,9 @@ module vg_txmm_top #(
     // is not taken once its class has been paused for 64 cycles (MAC control,
     // VERIFY/RESPOND and the continuation of a preempted frame are not held)
     input  wire [   NUM_CLASSES-1:0] fc_pause_i,
+    // transmit enable (MAC_CTRL.TX_EN, level): while it is low no first beat of a frame or
+    // mPacket is taken from any source (a CONT and the beats after a first beat go on)
+    input  wire                      cfg_tx_en_i,
     // status, counters, events
     output wire [               2:0] sts_verify_o,
     output wire                      sts_tx_active_o,
@@ -139,6 +142,11 @@ module vg_txmm_top #(
   // ---- class pause after the reaction time, eight bits (this cycle and the next) ----
   wire [VG_MAX_CLASSES-1:0] held;
   wire [VG_MAX_CLASSES-1:0] held_nx;
+  // ---- transmit enable of the cycle before (MAC_CTRL.TX_EN, registered) ----
+  reg                       txen_q;
+  // ---- per class, a data frame's first beat may not go: held, or transmit disabled ----
+  wire [VG_MAX_CLASSES-1:0] stop;
+  wire [VG_MAX_CLASSES-1:0] stop_nx;
 
   // ---- fields of the output slice: queue manager fields, then merge labels ----
   localparam integer F_DATA_LSB = 0;
@@ -175,6 +183,7 @@ module vg_txmm_top #(
   wire            p_evt_cont;
   // ---- verify and respond ----
   wire            m_valid;
+  wire            m_want;  // a VERIFY/RESPOND beat waits that may be granted
   wire            m_fire;
   wire [     2:0] m_kind;
   wire            m_sof;
@@ -215,6 +224,7 @@ module vg_txmm_top #(
   wire [ M_W-1:0] f_word;
   // ---- MAC control frames ----
   wire            f_valid;
+  wire            f_want;  // a MAC control beat waits that may be granted
   wire            f_ready;
   wire            f_fire;
   wire [    63:0] f_data;
@@ -327,14 +337,34 @@ module vg_txmm_top #(
       .held_nx_o (held_nx)
   );
 
-  assign e_paused = tx_e_sof_i & held[tx_e_cls_i];
-  assign p_paused = tx_p_sof_i & held[tx_p_cls_i];
+  // ---- transmit enable ----
+  // MAC_CTRL.TX_EN low holds every first beat: a data frame's through the go registers,
+  // exactly as a held class (stop, stop_nx: the class vector OR the disable, so the class
+  // select that feeds the grant and the cut is as deep as before), a MAC control frame's
+  // and a VERIFY/RESPOND mPacket's by the registered copy txen_q (their beats come from
+  // registers). The beats after a first beat and a CONT (no sof of the frame) are not held:
+  // a frame or mPacket that has started finishes.
+  always @(posedge clk_core_i or negedge rst_core_ni) begin
+    if (!rst_core_ni) begin
+      txen_q <= 1'b0;
+    end else begin
+      txen_q <= cfg_tx_en_i;
+    end
+  end
+
+  assign stop = held | {VG_MAX_CLASSES{~txen_q}};
+  assign stop_nx = held_nx | {VG_MAX_CLASSES{~cfg_tx_en_i}};
+
+  assign e_paused = tx_e_sof_i & stop[tx_e_cls_i];
+  assign p_paused = tx_p_sof_i & stop[tx_p_cls_i];
   assign e_want = tx_e_valid_i & ~e_paused;
   assign p_want = tx_p_valid_i & ~p_paused;
-  assign e_want_nx = tx_e_valid_i & ~(tx_e_sof_i & held_nx[tx_e_cls_i]);
-  assign p_want_nx = tx_p_valid_i & ~(tx_p_sof_i & held_nx[tx_p_cls_i]);
+  assign e_want_nx = tx_e_valid_i & ~(tx_e_sof_i & stop_nx[tx_e_cls_i]);
+  assign p_want_nx = tx_p_valid_i & ~(tx_p_sof_i & stop_nx[tx_p_cls_i]);
+  assign f_want = f_valid & (txen_q | ~f_sof);
+  assign m_want = m_valid & (txen_q | ~m_sof);
 
-  assign e_wait = e_want | f_valid;
+  assign e_wait = e_want | f_want;
 
   // Express frames: SFD and FCS, one piece.
   assign e_word = {
@@ -432,8 +462,8 @@ module vg_txmm_top #(
   // its end beat, which the preemptable MAC places at the next allowed boundary.
   assign tx_e_ready_o = arb_ready & (grant_q == GR_E) & e_go_q;
   assign tx_p_ready_o = arb_ready & (grant_q == GR_P) & p_go_q;
-  assign m_fire       = arb_ready & (grant_q == GR_M) & m_valid;
-  assign f_ready      = arb_ready & (grant_q == GR_F);
+  assign m_fire       = arb_ready & (grant_q == GR_M) & m_want;
+  assign f_ready      = arb_ready & (grant_q == GR_F) & (txen_q | ~f_sof);
   assign f_fire       = f_valid & f_ready;
   assign e_fire       = tx_e_valid_i & tx_e_ready_o;
   assign p_fire       = tx_p_valid_i & tx_p_ready_o;
@@ -447,12 +477,12 @@ module vg_txmm_top #(
         arb_end   = p_end;
       end
       GR_M: begin
-        arb_valid = m_valid;
+        arb_valid = m_want;
         arb_word  = m_word;
         arb_end   = m_eof;
       end
       GR_F: begin
-        arb_valid = f_valid;
+        arb_valid = f_want;
         arb_word  = f_word;
         arb_end   = f_eof;
       end
@@ -468,23 +498,23 @@ module vg_txmm_top #(
   // else a waiting express frame (the valid of either is its waiting sof beat whenever
   // another source has the grant); between mPackets it moves to the first source with a
   // beat: MAC control, express, VERIFY/RESPOND, preemptable (not while a hold is in force).
-  // A first beat of a paused class counts as no beat.
+  // A first beat that may not go (a paused class, transmit disabled) counts as no beat.
   always @* begin
     busy_d  = busy_q;
     grant_d = grant_q;
     if (arb_fire) begin
       busy_d = ~arb_end;
-      if (arb_end & (grant_q != GR_F) & f_valid) begin
+      if (arb_end & (grant_q != GR_F) & f_want) begin
         grant_d = GR_F;
       end else if (arb_end & (grant_q != GR_E) & e_want) begin
         grant_d = GR_E;
       end
     end else if (~busy_q) begin
-      if (f_valid) begin
+      if (f_want) begin
         grant_d = GR_F;
       end else if (e_want) begin
         grant_d = GR_E;
-      end else if (m_valid) begin
+      end else if (m_want) begin
         grant_d = GR_M;
       end else if (p_want & ~hold_eff_q) begin
         grant_d = GR_P;
@@ -492,14 +522,14 @@ module vg_txmm_top #(
     end
   end
 
-  // Go registers for the cycle after: inside an mPacket, with no class held then, or for
-  // the beat that waits now (not taken) when it will not be the first beat of a held
-  // class; the preemptable input also not while a hold is in force outside an mPacket.
-  // After a cut beat the preemptable input's next beat is a continuation, never a first
-  // beat.
-  assign e_go_d = busy_d | ~|held_nx | (e_want_nx & ~e_fire);
+  // Go registers for the cycle after: inside an mPacket, with transmit enabled and no class
+  // held then, or for the beat that waits now (not taken) when it will not be a first beat
+  // that may not go; the preemptable input also not while a hold is in force outside an
+  // mPacket. After a cut beat the preemptable input's next beat is a continuation, never a
+  // first beat.
+  assign e_go_d = busy_d | ~|stop_nx | (e_want_nx & ~e_fire);
   assign p_go_d = busy_d |
-      (~hold_eff_d & (~|held_nx | (p_want_nx & ~p_fire) | (p_fire & ~tx_p_eof_i)));
+      (~hold_eff_d & (~|stop_nx | (p_want_nx & ~p_fire) | (p_fire & ~tx_p_eof_i)));
 
   always @(posedge clk_core_i or negedge rst_core_ni) begin
     if (!rst_core_ni) begin
@@ -559,9 +589,11 @@ module vg_txmm_top #(
     end
   end
 
-  // A change of the link status wakes the merge at once (the idle register does not run
-  // while the clock is gated): the verify state machine must see a link failure.
-  assign sts_idle_o = idle_q & (link_ok_q == link_ok_i);
+  // A change of the link status or of the transmit enable wakes the merge at once (the
+  // idle register does not run while the clock is gated): the verify state machine must
+  // see a link failure, and txen_q and the go registers follow MAC_CTRL.TX_EN before a
+  // beat arrives.
+  assign sts_idle_o = idle_q & (link_ok_q == link_ok_i) & (txen_q == cfg_tx_en_i);
 
 endmodule
 `resetall

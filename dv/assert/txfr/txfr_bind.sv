@@ -1,4 +1,5 @@
 // Binds the TX framer checkers to their modules, by module name.
+`default_nettype none
 bind vg_txfr_top vg_txfr_top_chk u_vg_txfr_top_chk (
     .clk_core_i (clk_core_i),
     .rst_core_ni(rst_core_ni),
@@ -11,7 +12,6 @@ bind vg_txfr_top vg_txfr_top_chk u_vg_txfr_top_chk (
     .mac_err_i  (mac_err_i),
     .mac_cls_i  (mac_cls_i),
     .mac_kind_i (mac_kind_i),
-    .fc_pause_i (fc_pause_i),
     .xgmii_txd_o(xgmii_txd_o),
     .xgmii_txc_o(xgmii_txc_o)
 );
@@ -92,3 +92,4 @@ bind vg_txfr_top vg_txfr_end_chk u_vg_txfr_end_chk (
     .tx_end_err_o    (tx_end_err_o),
     .tx_end_lost_o   (tx_end_lost_o)
 );
+`default_nettype wire

@@ -5,10 +5,10 @@
 // at least five gap octets from /T/ to the next /S/ (cfg_ipg_bytes_i of 8 less a deficit
 // of 3), and five preamble octets 0x55 after /S/ (then SMD-C or preamble, then SFD/SMD).
 // Error ends: the word after a word that holds /E/ (an error block for the PCS, which
-// would send an S block after it as EBLOCK_T) carries no /S/. Class pause: no first beat of
-// a data frame (EXPRESS or START, other than the merge's MAC control frames) is taken
-// while its class has been paused for the framer's reaction time (96 cycles) before the
-// start slot.
+// would send an S block after it as EBLOCK_T) carries no /S/. Start: the framer starts
+// every frame the merge hands over at its start slot, whatever the class pause and
+// MAC_CTRL.TX_EN: a first beat waits at the input at most for the pad, gap and preamble
+// slots of the frame before it (16 cycles).
 module vg_txfr_top_chk (
     input logic        clk_core_i,
     input logic        rst_core_ni,
@@ -21,7 +21,6 @@ module vg_txfr_top_chk (
     input logic        mac_err_i,
     input logic [ 2:0] mac_cls_i,
     input logic [ 2:0] mac_kind_i,
-    input logic [ 7:0] fc_pause_i,
     input logic [63:0] xgmii_txd_o,
     input logic [ 7:0] xgmii_txc_o
 );
@@ -31,13 +30,9 @@ module vg_txfr_top_chk (
   localparam logic [7:0] ERROR = 8'hFE;
   localparam logic [7:0] PREAMBLE = 8'h55;
   localparam int MIN_GAP = 5;
-  localparam logic [2:0] KIND_EXPRESS = 3'd0;
-  localparam logic [2:0] KIND_START = 3'd1;
-  localparam logic [2:0] CTRL_CLS = 3'd7;  // the merge's label of a MAC control frame
-  localparam logic [47:0] CTRL_DA = 48'h01_00_00_C2_80_01;  // 01-80-C2-00-00-01
-  // the framer's stated pause reaction: a class paused in each of the 96 cycles before the
-  // start slot (the cycle before the first beat is taken) has no first beat taken
-  localparam int PAUSE_REACT = 96;
+  // the longest wait of a first beat: a one-beat frame ahead of it padded to 60 octets,
+  // then the longest gap (cfg_ipg_bytes_i 31) and its own preamble slot
+  localparam int MAX_START_WAIT = 16;
 
   // ---- input stream ----
   a_in_hold :
@@ -184,41 +179,24 @@ module vg_txfr_top_chk (
   assert property (@(posedge clk_core_i) disable iff (!rst_core_ni) prev_err_q |-> !has_start)
   else $error("vg_txfr_top_chk: /S/ in the word after a word that holds /E/");
 
-  // ---- class pause: cycles each class has been paused, up to and including this one ----
-  int   paused_run_q [8];
-  int   run_at_slot_q[8];  // the count of the cycle before (the start slot's view)
-  logic first_beat;
-  logic data_frame;
+  // ---- start: a first beat that waits is taken within MAX_START_WAIT cycles ----
+  int sof_wait_q;  // consecutive cycles a first beat has waited, up to the cycle before
 
   always_ff @(posedge clk_core_i or negedge rst_core_ni) begin
-    if (!rst_core_ni) begin
-      foreach (paused_run_q[c]) begin
-        paused_run_q[c]  <= 0;
-        run_at_slot_q[c] <= 0;
-      end
-    end else begin
-      foreach (paused_run_q[c]) begin
-        paused_run_q[c] <= fc_pause_i[c] ? ((paused_run_q[c] < 1000) ? paused_run_q[c] + 1 : 1000)
-                                         : 0;
-        run_at_slot_q[c] <= paused_run_q[c];
-      end
-    end
+    if (!rst_core_ni) sof_wait_q <= 0;
+    else if (mac_valid_i && mac_sof_i && !mac_ready_o)
+      sof_wait_q <= (sof_wait_q < 1000) ? sof_wait_q + 1 : 1000;
+    else sof_wait_q <= 0;
   end
 
-  // paused_run_q of cycle u counts the pause up to cycle u-1; run_at_slot_q up to u-2, the
-  // cycle before the start slot u-1 of a first beat taken in cycle u
-  assign first_beat = mac_valid_i && mac_ready_o && mac_sof_i;
-  assign data_frame = (mac_kind_i == KIND_START) || (mac_kind_i == KIND_EXPRESS &&
-      !(mac_cls_i == CTRL_CLS && mac_data_i[47:0] == CTRL_DA));
-
-  a_pause_start :
-  assert property (@(posedge clk_core_i) disable iff (!rst_core_ni)
-      first_beat && data_frame |-> run_at_slot_q[mac_cls_i] < PAUSE_REACT)
+  a_start_wait :
+  assert property (@(posedge clk_core_i) disable iff (!rst_core_ni) sof_wait_q <= MAX_START_WAIT)
   else
     $error(
-        "vg_txfr_top_chk: class %0d frame started after %0d cycles of pause",
+        "vg_txfr_top_chk: first beat (kind %0d, class %0d) waits %0d cycles for its start",
+        mac_kind_i,
         mac_cls_i,
-        run_at_slot_q[mac_cls_i]
+        sof_wait_q
     );
 
   a_preamble :

@@ -1,6 +1,8 @@
 // Binds the TX MAC merge checker to its module, by module name.
+`default_nettype none
 bind vg_txmm_top vg_txmm_top_chk #(
-    .NUM_CLASSES(NUM_CLASSES)
+    .NUM_CLASSES(NUM_CLASSES),
+    .TXEN_LAT   (1)
 ) u_vg_txmm_top_chk (
     .clk_core_i             (clk_core_i),
     .rst_core_ni            (rst_core_ni),
@@ -20,6 +22,7 @@ bind vg_txmm_top vg_txmm_top_chk #(
     .tx_p_len_i             (tx_p_len_i),
     .tx_p_cls_i             (tx_p_cls_i),
     .fc_pause_i             (fc_pause_i),
+    .cfg_tx_en_i            (cfg_tx_en_i),
     .mac_valid_o            (mac_valid_o),
     .mac_ready_i            (mac_ready_i),
     .mac_data_o             (mac_data_o),
@@ -85,3 +88,4 @@ bind vg_txmm_fcgen vg_txmm_fcgen_chk #(
     .fc_pending_o       (fc_pending_o),
     .sts_fc_xoff_o      (sts_fc_xoff_o)
 );
+`default_nettype wire

@@ -21,9 +21,14 @@
 // range. Class pause: no data frame's first beat (express or preemptable input) is taken
 // once its class has been paused in each of the 64 cycles before (the merge's reaction
 // time); such a first beat neither takes the grant nor causes a cut, and a held express
-// frame does not keep the grant from a preemptable frame that may go.
+// frame does not keep the grant from a preemptable frame that may go. MAC_CTRL.TX_EN: no
+// first beat of a frame or mPacket of any source (express, START or express-format
+// preemptable, MAC control frame, VERIFY, RESPOND; a CONT is none) is taken unless
+// cfg_tx_en_i was high TXEN_LAT cycles before (1, or 2 where the merge registers it
+// twice); the grant rules above hold while it has been high for that long.
 module vg_txmm_top_chk #(
-    parameter int NUM_CLASSES = 8
+    parameter int NUM_CLASSES = 8,
+    parameter int TXEN_LAT    = 1
 ) (
     input logic                   clk_core_i,
     input logic                   rst_core_ni,
@@ -43,6 +48,7 @@ module vg_txmm_top_chk #(
     input logic [           13:0] tx_p_len_i,
     input logic [            2:0] tx_p_cls_i,
     input logic [NUM_CLASSES-1:0] fc_pause_i,
+    input logic                   cfg_tx_en_i,
     input logic                   mac_valid_o,
     input logic                   mac_ready_i,
     input logic [           63:0] mac_data_o,
@@ -112,7 +118,26 @@ module vg_txmm_top_chk #(
   // mirror of the RTL elaboration check
   initial begin
     if (NUM_CLASSES < 2 || NUM_CLASSES > 8) $fatal(1, "vg_txmm_top_chk: NUM_CLASSES 2..8");
+    if (TXEN_LAT < 1 || TXEN_LAT > 2) $fatal(1, "vg_txmm_top_chk: TXEN_LAT 1..2");
   end
+
+  // ---- MAC_CTRL.TX_EN: first beats only TXEN_LAT cycles after it was high ----
+  // txen_past_q[k-1]: cfg_tx_en_i k cycles before (sampled in reset as well: the input's
+  // history, as $past keeps it)
+  logic [TXEN_LAT:0] txen_past_q;
+  logic              txen_ok;  // high now and in each of the TXEN_LAT cycles before
+  logic              first_take;  // a first beat of a frame or mPacket other than CONT taken
+
+  always_ff @(posedge clk_core_i) txen_past_q <= {txen_past_q[TXEN_LAT-1:0], cfg_tx_en_i};
+
+  assign txen_ok = cfg_tx_en_i && (&txen_past_q[TXEN_LAT-1:0]);
+  assign first_take = (tx_e_valid_i && tx_e_ready_o && tx_e_sof_i) ||
+      (tx_p_valid_i && tx_p_ready_o && tx_p_sof_i) || (m_fire && m_sof) || (f_fire && f_sof);
+
+  a_txen_first :
+  assert property (@(posedge clk_core_i) disable iff (!rst_core_ni)
+      first_take |-> txen_past_q[TXEN_LAT-1])
+  else $error("vg_txmm_top_chk: first beat taken %0d cycles after cfg_tx_en_i was low", TXEN_LAT);
 
   // ---- class pause: a first beat of a class paused for the reaction time is held ----
   // paused_run_q[c]: consecutive cycles up to the cycle before in which class c was paused
@@ -152,8 +177,8 @@ module vg_txmm_top_chk #(
   // (between mPackets, no MAC control frame or VERIFY/RESPOND waiting, no hold in force)
   a_p_not_blocked :
   assert property (@(posedge clk_core_i) disable iff (!rst_core_ni)
-      !busy_q && !arb_fire && !f_valid && !e_wait && !m_valid && p_wait && !hold_eff_q
-      |=> grant_q == GR_P)
+      txen_ok && !busy_q && !arb_fire && !f_valid && !e_wait && !m_valid && p_wait &&
+      !hold_eff_q |=> grant_q == GR_P)
   else $error("vg_txmm_top_chk: preemptable frame kept from the grant");
 
   // ---- stream rules ----
@@ -231,23 +256,23 @@ module vg_txmm_top_chk #(
 
   a_express_at_end :
   assert property (@(posedge clk_core_i) disable iff (!rst_core_ni)
-      arb_fire && arb_end && grant_q != GR_E && e_wait && !(f_valid && grant_q != GR_F)
-      |=> grant_q == GR_E)
+      txen_ok && arb_fire && arb_end && grant_q != GR_E && e_wait &&
+      !(f_valid && grant_q != GR_F) |=> grant_q == GR_E)
   else $error("vg_txmm_top_chk: waiting express frame lost the grant at an mPacket end");
 
   a_express_between :
   assert property (@(posedge clk_core_i) disable iff (!rst_core_ni)
-      !busy_q && !arb_fire && e_wait && !f_valid |=> grant_q == GR_E)
+      txen_ok && !busy_q && !arb_fire && e_wait && !f_valid |=> grant_q == GR_E)
   else $error("vg_txmm_top_chk: waiting express frame lost the grant between mPackets");
 
   a_fc_at_end :
   assert property (@(posedge clk_core_i) disable iff (!rst_core_ni)
-      arb_fire && arb_end && grant_q != GR_F && f_valid |=> grant_q == GR_F)
+      txen_ok && arb_fire && arb_end && grant_q != GR_F && f_valid |=> grant_q == GR_F)
   else $error("vg_txmm_top_chk: waiting MAC control frame lost the grant at an mPacket end");
 
   a_fc_between :
   assert property (@(posedge clk_core_i) disable iff (!rst_core_ni)
-      !busy_q && !arb_fire && f_valid |=> grant_q == GR_F)
+      txen_ok && !busy_q && !arb_fire && f_valid |=> grant_q == GR_F)
   else $error("vg_txmm_top_chk: waiting MAC control frame lost the grant between mPackets");
 
   a_fc_granted :
@@ -378,7 +403,7 @@ module vg_txmm_top_chk #(
 
   a_cut_asap :
   assert property (@(posedge clk_core_i) disable iff (!rst_core_ni)
-      p_fire && !tx_p_sof_i && !tx_p_eof_i && in_mpk_q && sts_tx_active_o &&
+      txen_ok && p_fire && !tx_p_sof_i && !tx_p_eof_i && in_mpk_q && sts_tx_active_o &&
       (e_wait || f_valid) &&
       in_rest >= MPK_OCTETS && in_frag_oct + 4 >= 64 * (1 + int'(cfg_add_frag_i)) |-> p_end)
   else $error("vg_txmm_top_chk: express frame waits although the fragment may end");

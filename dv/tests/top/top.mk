@@ -427,3 +427,12 @@ TOP_TESTS_ORDER := \
   top_sp10_ptp_errcpl_open:sensor_port:812:
 TEST_NAMES += $(foreach t,$(TOP_TESTS_ORDER),$(word 1,$(subst :, ,$(t))))
 $(foreach t,$(TOP_TESTS_ORDER),$(eval $(call top_test_rule,$(t))))
+# MAC control frames under a received PAUSE: FC_CMD.SEND while the data frames are held
+# (MAC_CTRL.TX_EN low before the pause and high again inside it), and on the sensor-port
+# VERIFY and RESPOND mPackets with the preemptable MAC on (name | configuration | seed |
+# plusargs).
+TOP_TESTS_FCCTRL := \
+  top_gw10_fc_ctrl_pause:gateway:821:+far \
+  top_sp10_fc_ctrl_pause:sensor_port:822:+far
+TEST_NAMES += $(foreach t,$(TOP_TESTS_FCCTRL),$(word 1,$(subst :, ,$(t))))
+$(foreach t,$(TOP_TESTS_FCCTRL),$(eval $(call top_test_rule,$(t))))

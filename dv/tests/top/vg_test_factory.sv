@@ -375,6 +375,11 @@ class vg_test_factory;
         vg_test_ptp_errcpl_open t = new(name);
         return t;
       end
+      "top_gw10_fc_ctrl_pause", "top_sp10_fc_ctrl_pause": begin
+        vg_test_fc_ctrl_pause t = new(name);
+        t.mm_phase = (name == "top_sp10_fc_ctrl_pause");
+        return t;
+      end
       default: return null;
     endcase
   endfunction

@@ -113,5 +113,8 @@ package vg_top_tests_pkg;
   `include "vg_test_mm_store_gap.sv"
   `include "vg_test_ptp_errcpl_open_item.sv"
   `include "vg_test_ptp_errcpl_open.sv"
+  `include "vg_test_fc_ctrl_pause_item.sv"
+  `include "vg_test_fc_ctrl_host_item.sv"
+  `include "vg_test_fc_ctrl_pause.sv"
   `include "vg_test_factory.sv"
 endpackage

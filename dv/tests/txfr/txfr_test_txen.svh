@@ -1,10 +1,11 @@
-// txfr_test_txen: cfg_tx_en_i low from reset holds the first frames; low in the middle of
-// a long frame finishes that frame, then idle, with the next frame waiting at the merge
-// (mac_ready_o low, no /S/); raised again, every frame is sent: nothing discarded.
+// txfr_test_txen: cfg_tx_en_i does not hold frames at the framer (MAC_CTRL.TX_EN holds them
+// at the TX MAC merge's inputs): low from reset, and low again from 50 cycles into a long
+// frame for 600 cycles, the framer still starts every frame it is handed at its start slot,
+// as with it high: the exact /S/ placement of the deficit idle count is checked for every
+// frame, frames start on the line inside both low windows, and nothing is discarded.
 class txfr_test_txen extends txfr_test_base;
   function new(string name, virtual txfr_if vif);
     super.new(name, vif);
-    exact = 1'b0;
   endfunction
 
   longint off_t[2];
@@ -34,17 +35,18 @@ class txfr_test_txen extends txfr_test_base;
 
   function void extra_checks();
     for (int k = 0; k < 2; k++) begin
+      int n = 0;
       foreach (drv.sent[i]) begin
         txfr_frame f = drv.sent[i];
-        if (f.sof_cyc >= off_t[k] + 2 && f.sof_cyc <= on_t[k]) begin
-          error($sformatf("%s: sof moved while cfg_tx_en_i was low", f.describe()));
-        end
-        if (f.line != null && f.line.s_pos / 8 >= off_t[k] + 5 && f.line.s_pos / 8 <= on_t[k]) begin
-          error($sformatf(
-                "%s: /S/ at cycle %0d while cfg_tx_en_i was low", f.describe(), f.line.s_pos / 8));
-        end
+        if (f.line != null && f.line.s_pos / 8 >= off_t[k] + 5 && f.line.s_pos / 8 <= on_t[k])
+          n++;
       end
+      $display("%s: %0d frames started while cfg_tx_en_i was low (cycles %0d..%0d)", name, n,
+               off_t[k], on_t[k]);
+      if (n == 0)
+        error($sformatf("no frame started while cfg_tx_en_i was low (cycles %0d..%0d)", off_t[k],
+                        on_t[k]));
     end
-    if (longf.line == null) error("the frame in progress was not finished");
+    if (longf.line == null) error("the long frame was not sent");
   endfunction
 endclass

@@ -75,6 +75,7 @@ module tb_txmm;
       .rx_verify_i      (vif.rx_verify),
       .rx_respond_i     (vif.rx_respond),
       .fc_pause_i       (vif.fc_pause),
+      .cfg_tx_en_i      (vif.cfg_tx_en),
       .sts_verify_o     (vif.sts_verify),
       .sts_tx_active_o  (vif.sts_tx_active),
       .evt_verify_done_o(vif.evt_verify_done),

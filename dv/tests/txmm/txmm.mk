@@ -55,3 +55,12 @@ test-txmm_link_flap: $(TXMM_BIN)
 	$(call run_test,txmm_link_flap,$(call txmm_run,txmm_link_flap,99) +WATCHDOG=2000000)
 test-txmm_adv: $(TXMM_BIN)
 	$(call run_test,txmm_adv,$(call txmm_run,txmm_adv,100))
+
+# MAC_CTRL.TX_EN at the merge: no first beat of any source taken unless cfg_tx_en_i was high
+# one cycle before (+TXEN_LAT=2: two cycles; the checker's TXEN_LAT in txmm_bind.sv must
+# agree), a started frame or mPacket finishes, toggled under traffic from every source
+TXMM_TXEN_TESTS := txmm_txen
+TEST_NAMES += $(TXMM_TXEN_TESTS)
+.PHONY: $(addprefix test-,$(TXMM_TXEN_TESTS))
+test-txmm_txen: $(TXMM_BIN)
+	$(call run_test,txmm_txen,$(call txmm_run,txmm_txen,101))

@@ -31,6 +31,10 @@ class txmm_factory;
         txmm_test_adv t = new(name, vif);
         return t;
       end
+      "txmm_txen": begin
+        txmm_test_txen t = new(name, vif);
+        return t;
+      end
       default: return null;
     endcase
   endfunction

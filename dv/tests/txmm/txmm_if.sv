@@ -42,6 +42,7 @@ interface txmm_if;
   logic   [15:0] verify_time;
   logic   [19:0] ms_cycles;
   logic          hold_req;
+  logic          cfg_tx_en;  // MAC_CTRL.TX_EN (level)
   logic   [ 7:0] fc_pause;  // class pause from the RX MAC (level)
   logic          rx_verify;
   logic          rx_respond;

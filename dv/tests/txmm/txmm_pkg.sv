@@ -23,5 +23,6 @@ package txmm_pkg;
   `include "txmm_test_fc.svh"
   `include "txmm_test_link_flap.svh"
   `include "txmm_test_adv.svh"
+  `include "txmm_test_txen.svh"
   `include "txmm_factory.svh"
 endpackage

@@ -109,6 +109,7 @@ class txmm_test_base;
     vif.verify_time = 16'd2;
     vif.ms_cycles   = 20'd200;
     vif.hold_req    = 1'b0;
+    vif.cfg_tx_en   = 1'b1;
     vif.fc_pause    = 8'd0;
     vif.link_ok     = 1'b1;
     vif.rate_25g    = 1'b1;

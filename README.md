@@ -129,8 +129,8 @@ What works, each exercised by the tests named in the test plan:
   Clause 99 verify state diagram), preemptable frames going out as normal frames until it
   succeeds again, counted; a data frame popped before a PAUSE or PFC took effect and held
   afterwards (quiesce hold, the other engine's frame, `MAC_CTRL.TX_EN` low) does not start
-  inside the pause: the merge and the framer hold it once its class has been paused for
-  64 and 96 core cycles.
+  inside the pause: the merge holds its first beat once its class has been paused for 64
+  core cycles, while MAC control frames, VERIFY and RESPOND go ahead of it.
 - TX framer: preamble and SFD or SMD, padding to 60 octets, 64-bit parallel CRC-32 (one
   8-octet network and a 4/2/1-octet cascade for the last beat, shared with the RX MAC)
   that continues across a preempted frame's fragments from a second CRC state register,
@@ -636,13 +636,13 @@ Known weaknesses of what is built:
   cycles while the merge is gated may go unseen (no verification restart); the
   verification restart on a link flap is counted at the top level (`top_*_mm_link_flap`).
   After a preemptable frame the RX MAC needs 5 octets of gap before the next /S/.
-  The merge stream has no kind of its own for MAC control frames, so the framer's pause
-  hold knows them by class 7 and destination 01-80-C2-00-00-01: a class-7 data frame to
-  that address is held only by the merge and the selector; a frame held at the framer (it
-  waited there for `MAC_CTRL.TX_EN`) holds everything behind it, MAC control frames
-  included, until its pause ends; that frames popped just before a pause reach the merge
-  and the framer within the 64- and 96-cycle reaction times was seen in simulations outside
-  the suite, and no test measures it.
+  VERIFY and RESPOND follow express frames in the grant order and wait without limit
+  under express traffic that always has a frame waiting.
+  A class pause and `MAC_CTRL.TX_EN` hold data frames only at the merge's inputs, where a
+  held frame holds no MAC control frame, VERIFY or RESPOND; that frames popped just before
+  a pause reach the merge within its 64-cycle reaction time was seen in simulations
+  outside the suite, and no test measures it or the bound from a pause at the merge to
+  /S/ at the framer (at most 90 core cycles, 86 at the default gap).
   The 40-cycle express start holds for addFragSize 0 (`top_gw25_express_start`) and for 1
   and 2 (not measured by a test of this tree); with addFragSize 3 an express frame that arrives
   just after a START began waits for that non-final fragment of at least 256 octets with
