@@ -12,7 +12,8 @@
 #                   (syn/gls_flat.tcl), in the top-level testbench (VG_GLS), running
 #                   GLS_TEST (a sensor-port loopback test) on its suite seed from random
 #                   initial state (the suite's flags, so the netlist's flops start random
-#                   too); it passes only with its own pass line and no error line. Not
+#                   too; the power-on reset starts in test mode, see vg_tb_top); it
+#                   passes only with its own pass line and no error line. Not
 #                   checked at gate level: the bound checkers of
 #                   dv/assert (they bind to RTL modules), the MAC merge probe bind and the
 #                   hierarchical probes and coverage-monitor design events of vg_tb_top

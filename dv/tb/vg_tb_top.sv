@@ -52,7 +52,12 @@ module vg_tb_top;
     ppm                = 0.0;
     void'($value$plusargs("ppm=%f", ppm));
     ctl.rx_ppm      = ppm;
+`ifdef VG_GLS
+    // Gate-level netlist: the power-on reset starts in test mode (see the power-on reset).
+    ctl.dft_test_en = 1'b1;
+`else
     ctl.dft_test_en = 1'b0;
+`endif
     ctl.quiesce_req = 1'b0;
     ctl.ptp_capture = 1'b0;
     plan_done       = 1'b1;
@@ -76,6 +81,17 @@ module vg_tb_top;
       repeat (8) @(posedge clk_txpma);
       repeat (8) @(posedge clk_rxpma);
     join
+`ifdef VG_GLS
+    // A netlist flop resets on the falling edge of its reset or on a clock edge while the
+    // reset is low. Behind a clock gate of the synthesis flow (closed by the bank's load
+    // enable) and with its synchronized reset low since time 0, it gets neither and keeps
+    // its random start, which the level-sensitive reset of the cell clears in silicon. So
+    // the netlist's power-on reset starts in test mode, where every reset synchronizer
+    // passes the reset inputs (their fall is the edge) and every clock gate is open; the
+    // block leaves test mode still in reset, each synchronizer's output already low.
+    ctl.dft_test_en = 1'b0;
+    #1000;
+`endif
     // The RX PCS reset is the AND of reset inputs with the loopback hold, a flop: low since
     // time 0 when that flop started at 0, it had no falling edge, and its clock is stopped
     // while the RX PCS clock multiplexer is in reset, so its synchronizer keeps its random
