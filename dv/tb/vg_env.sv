@@ -439,6 +439,21 @@ class vg_env;
     $display("[%0t] ERROR MAC merge: %s", $realtime, s);
   endfunction
 
+  // The MAC merge models as MM_CTRL sets the block: the TX model's addFragSize, tx-enabled,
+  // verify-enabled and verifyTime, the RX model's pMAC enable and addFragSize; padding as
+  // the framer's.
+  function void mm_models_cfg(int add_frag, bit tx_en, bit verify_en, int verify_time_ms,
+                              bit pmac_en);
+    mm_tx.add_frag       = add_frag;
+    mm_tx.tx_en          = tx_en;
+    mm_tx.verify_en      = verify_en;
+    mm_tx.verify_time_ms = verify_time_ms;
+    mm_tx.pad_en         = cfg.pad_en;
+    mm_rx.pmac_en        = pmac_en;
+    mm_rx.add_frag       = add_frag;
+    mm_rx.pad_en         = cfg.pad_en;
+  endfunction
+
   // From now on the line monitor decodes mPackets and one process takes every mPacket of
   // the TX line in line order.
   task mm_start();

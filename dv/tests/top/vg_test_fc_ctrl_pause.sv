@@ -252,15 +252,8 @@ class vg_test_fc_ctrl_pause extends vg_test_fc_base;
   // Preemptable MAC on, the low class preemptable, verification against a responding far
   // end; the line monitor decodes mPackets from here on.
   task mm_enable();
-    env.mm_tx.add_frag       = 0;
-    env.mm_tx.tx_en          = 1;
-    env.mm_tx.verify_en      = 1;
-    env.mm_tx.verify_time_ms = 2;
-    env.mm_tx.pad_en         = env.cfg.pad_en;
-    env.mm_rx.pmac_en        = 1;
-    env.mm_rx.add_frag       = 0;
-    env.mm_rx.pad_en         = env.cfg.pad_en;
-    env.far_responder        = 1;
+    env.mm_models_cfg(0, 1, 1, 2, 1);
+    env.far_responder = 1;
     env.mm_start();
     env.wr(R_TXQ_PREEMPT_MAP, 32'h1);
     env.wr(R_MM_MS_CYCLES, 32'(ms_cycles) | (32'h1 << F_MM_MS_CYCLES_OVR));

@@ -63,14 +63,7 @@ class vg_test_mm_base extends vg_test_base;
   endfunction
 
   function void model_cfg();
-    env.mm_tx.add_frag       = add_frag;
-    env.mm_tx.tx_en          = tx_en;
-    env.mm_tx.verify_en      = verify_en;
-    env.mm_tx.verify_time_ms = verify_time;
-    env.mm_tx.pad_en         = env.cfg.pad_en;
-    env.mm_rx.pmac_en        = pmac_en;
-    env.mm_rx.add_frag       = add_frag;
-    env.mm_rx.pad_en         = env.cfg.pad_en;
+    env.mm_models_cfg(add_frag, tx_en, verify_en, verify_time, pmac_en);
   endfunction
 
   task write_mm_ctrl();
