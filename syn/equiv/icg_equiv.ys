@@ -7,7 +7,10 @@
 # on one global step (clk2fflogic: every clock, reset and data input free at every step,
 # each flip-flop and the clock gate's latch sampled on the edges of its own clock), and
 # the equivalence passes pair every output and every flip-flop by name and prove each pair
-# over three steps of the global model (equiv_simple -seq 3, equiv_induct -seq 3).
+# over three steps of the global model (equiv_simple -seq 3, equiv_induct -seq 3). The RAM
+# and register-file macros have no model here: equiv_make merges the two designs' copies
+# of each into one cell, whose read data equiv_induct then takes as a free input shared by
+# both sides (-ignore-unknown-cells), which cannot prove a pair that differs.
 # @TOP@: the unit's top module; @DIR@: the folder of its synthesis run; @MODEL@: the ICG
 # cell model (the simulation model of the platform cell); @TEST@: the value the gated
 # unit's two test inputs are held at (0: mission mode, which must prove; 1: the test-mode
@@ -35,5 +38,5 @@ opt_clean
 equiv_make gold gate equiv
 hierarchy -top equiv
 equiv_simple -seq 3
-equiv_induct -seq 3
+equiv_induct -seq 3 -ignore-unknown-cells
 equiv_status
