@@ -58,6 +58,9 @@ tree prepares. What the tree has:
   the line, so express windows after a preemptable stream are no longer refused.
 - A data frame popped before a PAUSE or PFC took effect and held afterwards (quiesce hold,
   the other engine's frame, `MAC_CTRL.TX_EN` low) no longer starts inside the pause.
+- `MAC_CTRL.TX_EN` low stops new frames and mPackets at the MAC merge (a frame the merge has
+  started, or already handed to the framer, still goes), and a data frame held for a pause
+  waits there: MAC control frames, VERIFY and RESPOND go ahead of it while the pause lasts.
 - The framer never starts a frame in the word after a word that holds /E/: the frame
   queued behind a frame that ends in error is no longer lost as an error block.
 - The queue engines send a stored frame without a gap on the sensor-port's 64-octet cells

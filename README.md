@@ -61,7 +61,8 @@ make COVERAGE=1 test; make coverage  # the suite with line and branch coverage, 
 make mutants      # 30 one-line RTL faults, each in a copy of the tree, against its test
 make pnr PNR_UNIT=<unit>  # layout of one sensor-port unit, checked (DRC, setup and hold,
                           # recovery and removal, crossing bounds)
-make equiv-icg    # the flow's clock gating checked equivalent on the TX MAC merge
+make equiv-icg    # the flow's clock gating checked equivalent on one unit (EQ_UNIT,
+                  # default the TX MAC merge)
 make gls-reset    # sensor-port netlist (after make synth-sensor-port) in Icarus: control
                   # outputs known after reset from an unknown start
 make gls-test     # the same netlist in the top-level testbench, one loopback test
@@ -243,19 +244,19 @@ What works, each exercised by the tests named in the test plan:
   unconstrained endpoint, a port without a delay (the layout check too), an unbounded
   crossing or a driver conflict; the synthesis flow (`make synth` and `make pnr` alike) clocks every
   bank of four or more flops that load on one enable through the platform's integrated
-  clock gate, checked equivalent on the TX MAC merge (`make equiv-icg`); the clock gate
-  cell has a scan enable beside the static test mode, and in test mode the reset
+  clock gate, checked equivalent unit by unit (`make equiv-icg EQ_UNIT=<unit>`); the clock
+  gate cell has a scan enable beside the static test mode, and in test mode the reset
   synchronizers pass the reset inputs through; a parameter out of range stops synthesis;
   every synchronizer's data input comes straight from a flop of its source domain, which
   `make elab` checks on the flattened design.
 
 ## Measured results
 
-`make test` runs 363 self-checking tests (common cells, PCS transmit and receive, rate
+`make test` runs 366 self-checking tests (common cells, PCS transmit and receive, rate
 adapter, TX framer, MAC merge with the PAUSE/PFC generator, RX MAC with the MAC control
 decode, selector, time-stamp unit, statistics unit, power and control, shared buffer and
 the free-list assertion run, and the top-level tests in the two configurations): in the
-`.ci/run` of this tree 341 pass and 22 fail, each listed in `dv/tests/known_failures.txt`
+`.ci/run` of this tree 344 pass and 22 fail, each listed in `dv/tests/known_failures.txt`
 with its reason and below. Every
 top-level test checks after its drain that every buffer cell is free again, one
 completion per timestamp request, and (loopback, random, Scapy, tail-drop and the flow
@@ -267,8 +268,8 @@ FIFO, the pulse synchronizer and the buffer's free-cell list (16 cells) by k-ind
 
 Code coverage (`make COVERAGE=1 test` then `make coverage`; Verilator line and branch
 coverage of `rtl/`, every exclusion with its reason in `dv/cov/vg_cov_exclude.txt`), from
-the `.ci/run` of this tree: 99.8 % of lines (7,582 of 7,598) and 99.6 % of branches (8,450
-of 8,482), every unit at 98.1 % or more against the target of 90 %; 192 of the test plan's
+the `.ci/run` of this tree: 99.8 % of lines (7,585 of 7,601) and 99.6 % of branches (8,454
+of 8,486), every unit at 98.1 % or more against the target of 90 %; 192 of the test plan's
 203 covergroup bins hit (the missed ones: three TX block types on the line, frames of
 classes 1 to 7 on the line side, broadcast filtering off with an automatic delivery), and
 8 of 10 checker cover properties. The uncovered lines are listed by the report (nine
@@ -278,7 +279,7 @@ Mutant campaign (`make mutants MUT_PAR=2`, in CI; deliberate test bugs applied t
 of the tree, listed in `dv/mutants/mutants.tsv`): 30 one-line RTL faults, 15 in control
 and 15 in datapath logic, on lines drawn once with shuf across the units: 27 killed, 2
 waived as equivalent by argument (m12, m28), 1 known survivor (m24, see Known issues);
-920 s wall clock and 1,679 CPU-seconds on two cores in the `.ci/run` of this tree (each
+510 s wall clock and 936 CPU-seconds on two cores in the `.ci/run` of this tree (each
 copy rebuilds only the compilation units its fault changes; the rest comes from the
 compiler cache). m20's line was rewritten with the time-stamp unit's RX pipeline
 and is redrawn by the same rule from its file (the table's header gives the command).
@@ -442,32 +443,32 @@ endpoint and every crossing bounded:
 |---|---|---|
 | TX queue manager (without its buffer) | 4,871 / 1,261 / 14 | 3,947 / 1,055 / 14 |
 | TX shared buffer | 29,344 / 3,996 / 324 | 8,593 / 1,254 / 96 |
-| transmission selector | 54,073 / 8,048 / 305 | 28,694 / 4,696 / 73 |
-| TX MAC merge | 4,040 / 761 / 8 | 2,981 / 611 / 8 |
-| TX framer | 6,531 / 774 / 19 | 6,815 / 774 / 19 |
+| transmission selector | 55,077 / 8,048 / 305 | 28,694 / 4,696 / 73 |
+| TX MAC merge | 4,028 / 762 / 8 | 3,046 / 612 / 8 |
+| TX framer | 6,319 / 709 / 19 | 6,523 / 709 / 19 |
 | PCS transmit | 3,471 / 750 / 13 | 3,455 / 750 / 13 |
 | PCS receive | 3,761 / 964 / 11 | 3,781 / 964 / 11 |
 | rate adapter | 1,860 / 674 / 8 | 1,866 / 674 / 8 |
 | RX MAC | 10,326 / 1,857 / 41 | 10,063 / 1,857 / 41 |
 | RX classifier (without its buffer) | 7,172 / 1,794 / 25 | 6,468 / 1,645 / 25 |
-| RX shared buffer | 30,253 / 4,529 / 307 | 8,111 / 1,417 / 85 |
+| RX shared buffer | 30,303 / 4,529 / 307 | 8,111 / 1,417 / 85 |
 | time-stamp unit | 17,132 / 2,421 / 43 | 16,359 / 2,421 / 43 |
 | statistics unit | 14,366 / 2,967 / 29 | 14,081 / 2,967 / 29 |
-| register file | 19,354 / 4,160 / 179 | 13,912 / 3,097 / 122 |
+| register file | 19,376 / 4,160 / 179 | 13,903 / 3,097 / 122 |
 | APB bridge, loopback | 1,038 / 332 / 8 | 1,039 / 332 / 8 |
-| top level (power control, crossings) | 1,560 / 241 / 25 | 1,588 / 241 / 25 |
-| **whole design** | **209,152 / 35,529 / 1,359** | **131,753 / 24,755 / 620** |
+| top level (power control, crossings) | 1,618 / 241 / 25 | 1,569 / 241 / 25 |
+| **whole design** | **210,062 / 35,465 / 1,359** | **131,498 / 24,691 / 620** |
 
-Sensor-port (`make synth-sensor-port`, this tree): 131,753 cells (34,700 um2, macros
+Sensor-port (`make synth-sensor-port`, this tree): 131,498 cells (34,700 um2, macros
 included); worst setup slack core 177.6 ps (a reset synchronizer path, 2 levels; register
 to register 815.3 ps, 34 levels, from the RX word FIFO's register file into the RX buffer's
 free-cell list), TX PMA 1082.5 ps, RX PMA 2273.5 ps, RX PCS 1121.1 ps, host 1440.0 ps;
 worst clock-gate enable slack 819.6 ps; 557 crossing endpoints, all bounded.
-Gateway (`make synth-gateway`, this tree): 209,152 cells (88,200 um2); worst setup slack
-core 177.6 ps (the same reset synchronizer path; register to register 472.1 ps, 40 levels,
-from the selector's express pick register through the selector and the queue manager's
+Gateway (`make synth-gateway`, this tree): 210,062 cells (88,200 um2); worst setup slack
+core 177.6 ps (the same reset synchronizer path; register to register 452.1 ps, 41 levels,
+from the selector's schedule catch register through the selector and the queue manager's
 pop request into the TX buffer's cell count), TX PMA 1082.5 ps, RX PMA 2273.5 ps, RX PCS
-1121.1 ps, host 1506.5 ps; worst clock-gate enable slack 560.9 ps; 563 crossing endpoints,
+1121.1 ps, host 1506.5 ps; worst clock-gate enable slack 507.7 ps; 563 crossing endpoints,
 all bounded (the shared buffer's pop ready is a register, so that the pop path through the
 selector and back does not also run through the read engines' cell-boundary compare). Per
 unit without the flow's clock gating: the unit pages (`make synth-units`, measured unit by
@@ -489,41 +490,55 @@ flow's log prints it. Every unit's RTL is this tree's unless the row says otherw
 
 | unit | cells after layout | router DRC | setup WNS | hold WNS | clock insertion delay WC / BC | result |
 |---|---|---|---|---|---|---|
-| TX queue manager with its buffer (`txq`) | 19,969 after global routing | not reached | 119.3 ps after global routing | 3.5 ps after global routing | core 398.5-548.3 / 261.0-374.1 ps, host 205.0-221.0 / 125.6-136.6 ps | not finished: detailed routing did not end within this round |
+| TX queue manager with its buffer (`txq`) | 19,969 | 0 | 152.9 ps | 1.7 ps | core 398.5-548.3 / 261.0-374.1 ps, host 205.0-221.0 / 125.6-136.6 ps | pass (14 crossing bounds met) |
 | transmission selector (`txsel`) | 34,103 | 0 | 80.5 ps | 2.6 ps | 336.7-439.9 / 208.8-293.0 ps | pass |
-| TX MAC merge (`txmm`) | 4,501 | 0 | 755.2 ps | 0.6 ps | 175-231 / 94-127 ps | pass on the RTL before its pause counter became the common cell `vg_high_for` (the same logic); not laid out again |
-| TX framer (`txfr`) | 8,106 | 0 | 75.9 ps | 11.8 ps | 196.6-236.7 / 115.2-140.4 ps | pass |
+| TX MAC merge (`txmm`) | 4,930 | 0 | 734.6 ps | 13.2 ps | 174.3-220.1 / 93.1-130.6 ps | pass |
+| TX framer (`txfr`) | 7,711 | 0 | 56.4 ps | 14.3 ps | 186.6-232.2 / 107.8-139.3 ps | pass |
 | PCS transmit (`pcs_tx`) | 4,639 | 0 | 995.3 ps | 9.2 ps | 151-224 / 88-138 ps | pass (41 crossing bounds met) |
 | PCS receive (`pcs_rx`) | 5,060 | 0 | 1178.9 ps | 12.1 ps | 230.1-286.1 / 121.4-160.0 ps | pass |
 | rate adapter (`rxra`) | 3,257 | 0 | 1396.7 ps | 13.2 ps | core 158.7-199.8 / 87.8-110.7 ps, RX PCS 156.7-228.1 / 83.9-121.2 ps | pass (12 crossing bounds met) |
 | RX MAC (`rxmac`) | 12,172 | 0 | 641.6 ps | 18.0 ps | 221.4-279.1 / 127.3-166.7 ps | pass |
-| RX classifier with its buffer (`rxcb`) | 24,747 after global routing | not reached | 7.1 ps after global routing | 2.8 ps after global routing | core 450.0-605.6 / 293.0-394.0 ps, host 401.5-491.7 / 260.8-332.1 ps | not finished: detailed routing did not end within this round |
+| RX classifier with its buffer (`rxcb`) | 24,747 | 0 | 36.1 ps | 4.9 ps | core 450.0-605.6 / 293.0-394.0 ps, host 401.5-491.7 / 260.8-332.1 ps | pass (8 crossing bounds met) |
 | time-stamp unit (`tsu`) | 20,250 | 0 | 56.3 ps | 7.4 ps | core 237.6-317.8 / 147.5-205.7 ps, host 161.6-200.6 / 96.3-120.5 ps | pass (10 crossing bounds met) |
-| statistics unit (`stat`) | 21,120 | 0 | 180.3 ps | -2.7 ps | 354.5-507.3 / 238.6-331.5 ps | fail: two input-port paths at -2.7 and -2.3 ps of hold at the fast corner, repaired to +15 ps after global routing and moved about 18 ps by detailed routing; the 25 ps margin set since was not laid out to its end |
-| register file (`pwr_regs`) | 23,532 after global routing | not reached | 1120.1 ps after global routing | 19.5 ps after global routing | core 305.3-386.2 / 186.4-253.5 ps, RX PCS 253.7-316.4 / 146.7-209.8 ps | not finished: detailed routing stopped at 80 % of its second iteration (2,423 violations left), not run again |
+| statistics unit (`stat`) | 22,326 | 0 | 178.2 ps | 5.3 ps | 354.5-507.3 / 238.6-331.5 ps | pass |
+| register file (`pwr_regs`) | 23,532 | 0 | 1094.8 ps | 17.6 ps | core 305.3-386.2 / 186.4-253.5 ps, RX PCS 253.7-316.4 / 146.7-209.8 ps | pass (169 crossing bounds met) |
 | APB bridge and loopback (`pwr_apb`) | 1,483 | 0 | 1524.8 ps | 15.0 ps | host 168.2-196.4 / 87.0-100.4 ps, core 160.7-184.8 / 83.9-95.6 ps | pass (91 crossing bounds met) |
 
-The layouts above that pass meet every criterion of the requirements' layout sign-off for
+The layouts above meet every criterion of the requirements' layout sign-off for
 their unit. Not laid out: the shared buffer as a unit of its own (it is laid out inside the
 queue manager and the classifier) and the top level's own logic (power control and
-crossings, 1,588 cells), which a unit-by-unit layout leaves to the block's assembly; the
+crossings, 1,569 cells), which a unit-by-unit layout leaves to the block's assembly; the
 whole block was not laid out. Hold paths: the RAM and register-file macros have a 50 ps
 hold time on their write pins in their Liberty models, and each input port's delay counts
 from the unit's earliest register clock pin, so the units with macros or many input ports
-take many hold buffers (the statistics unit 3,697, the classifier 2,804, the time-stamp
-unit 753, the rate adapter 553 after clock tree synthesis).
+take many hold buffers (the statistics unit 4,839 at its 25 ps margin, the classifier
+2,804, the time-stamp unit 753, the rate adapter 553 after clock tree synthesis).
+
+Clock-gate equivalence (`make equiv-icg EQ_UNIT=<unit>`, before cell mapping): each of the
+14 units of the flow's unit list, synthesized alone, is proven equivalent with and without
+the flow's gates in mission mode, and on 13 of them the target passes whole, its control
+run with the test inputs at 1 leaving pairs unproven as it must; the selector's control run
+did not end within the 90 minutes the target was given (its mission proof, which runs
+first, proves every pair). The APB bridge, the PCS receive, the RX MAC and the register
+file ran on the tree before the MAC merge and framer changes (their RTL is this tree's),
+the other units on this tree.
 
 Gate-level simulation of the sensor-port netlist of `make synth-sensor-port` (zero delay;
 the clock gate and the macros on the project's models in `dv/tech/asap7`):
 `make gls-reset` (Icarus Verilog, every flop starting unknown) passes: after reset all 13
 control outputs of `vg_mac_top` are 0 or 1 for 256 host cycles and an APB read of `ID`
 answers 0x56474D43 (the data buses may stay unknown while their valid is low). `make
-gls-test`
-(Verilator, the netlist flattened to its cells' Liberty functions, the top-level
-testbench without the bound checkers) fails on this tree's netlist: `top_sp10_loopback`
-on its seed 201 sends no frame to the line (the host's frames stay queued until the
-watchdog), on seed 3 it hangs, on seed 77 the first host frame is discarded as a TDEST
-error; the RTL passes on those seeds (see Known issues).
+gls-test` (Verilator, the netlist flattened to its cells' Liberty functions, the top-level
+testbench without the bound checkers, flops starting random) passes `top_sp10_loopback` on
+its suite seed 201 and on seeds 3 and 77 (`GLS_SEED=`), and `top_sp10_scapy`,
+`top_sp10_random` and `top_sp10_mm_loopback` on their suite seeds (`GLS_TEST=... GLS_SEED=`);
+the register test reads the configuration from a probe of the RTL and does not run on a
+netlist. The netlist's power-on reset starts in test mode (every reset synchronizer passing
+the reset inputs, every clock gate open): a simulated flop resets on an edge of its reset
+or on a clock edge in reset, and a flop behind one of the flow's clock gates whose
+synchronized reset was low from time 0 got neither and kept its random start (the RX
+MAC's pause timers among them, which then paused the classes), which the cell's
+level-sensitive reset clears in silicon.
 
 ## Known issues
 
@@ -561,31 +576,14 @@ Failing tests (listed in `dv/tests/known_failures.txt`, each with its reason the
 
 Misses against the specification's targets and the release sign-off:
 
-- Gate-level test: `make gls-test` fails on this tree's sensor-port netlist (Measured
-  results: no frame reaches the line on seed 201, a hang on seed 3, the first host frame
-  discarded as a TDEST error on seed 77), while the RTL passes `top_sp10_loopback` on the
-  same seeds and the netlist of the tree before this tree's buffer, classifier and
-  admission changes passed it on seed 201. The cause is not found. Tried: the same netlist
-  with every flop starting at one (Verilator's `+verilator+rand+reset+1`) hangs the same
-  way, and the netlist of this tree without the shared buffer's registered pop ready fails
-  the same way on seed 201, so neither the flops' random start nor that change is the
-  cause. The netlist synthesized without the flow's register-bank clock gates
-  (`make synth-sensor-port SYN_ICG_MIN=0`, then `make gls-test SYN_ICG_MIN=0`) passes on
-  seed 201, so the failure comes with those gates: either the gating changes the function
-  of some unit (its equivalence is proven on the TX MAC merge only, `make equiv-icg`) or
-  the zero-delay simulation updates flops behind a gate in the wrong order against the
-  flops that feed them. Not yet told apart; until then the layouts, which start from the
-  gated netlist, are of a netlist that this test does not pass.
-- Layout sign-off of the sensor-port units (Measured results): eight of the thirteen units
-  in the layout table pass on this tree's RTL, and the MAC merge on the RTL before its pause
-  counter became a common cell (the same logic; not laid out again). The statistics unit
-  fails hold by 2.7 ps at the fast corner after two attempts (best figure; the 25 ps
-  repair margin set since was not laid out to its end). The queue manager and the
-  classifier did not finish detailed routing (after global routing their worst setup slack
-  is 119.3 and 7.1 ps and their hold slack 3.5 and 2.8 ps),
-  and the register file's detailed routing was cut off at 80 % of its second iteration.
+- Layout sign-off of the sensor-port (Measured results): all thirteen units of the layout
+  table pass on this tree's RTL, each laid out alone with its unit SDC. The top level's own
+  logic (1,569 cells: power control, the quiesce sequencer, the reset and clock gating of
+  the domains and their crossings) is no unit of the flow and is not laid out; it is timed
+  only in the block's synthesis with the top SDC (Measured results). The whole block is not
+  laid out as one.
 - Sensor-port size: the target is under 70,000 cells; `make synth-sensor-port` gives
-  131,753 with the flow's register-bank clock gating (165,983 without it on an earlier
+  131,498 with the flow's register-bank clock gating (165,983 without it on an earlier
   tree, see Measured results). Earlier rounds took the buffers to about 8,000 cells each;
   the selector and the time-stamp unit remain the largest units (below).
 - Selector size: 28,694 cells on the sensor-port in `make synth-sensor-port` with the
@@ -766,8 +764,13 @@ Known weaknesses of what is built:
   not by an eqy proof (it did not finish). Code coverage counts procedural blocks only
   (continuous assignments are not measured) and has no condition coverage; a test that
   ends in `$fatal` writes no coverage data.
-- Synthesis and layout: the flow's register-bank clock gating is checked equivalent on the
-  TX MAC merge only, before cell mapping (`make equiv-icg`); a unit synthesized alone gains
+- Synthesis and layout: the flow's register-bank clock gating is checked equivalent unit by
+  unit before cell mapping (`make equiv-icg EQ_UNIT=<unit>`), not on the top level's own
+  logic (25 of the sensor-port's 620 gates) nor after mapping, and on each unit synthesized
+  alone, which for the queue manager, the classifier and the selector is optimized with
+  its neighbours differently from its form in the whole-design netlist (a few flops and
+  gates apart); the selector's control run (test inputs at 1) did not end within 90
+  minutes; a unit synthesized alone gains
   the two test inputs as ports; the port model's reference pins are chosen at the fast
   corner, and at the slow corner the earliest or latest pin can differ (the gap was not
   measured); the unit SDCs set no clock uncertainty (the block's SDC sets 50 ps setup and
@@ -784,11 +787,9 @@ Known weaknesses of what is built:
   block per unit is not built: the register file still drives every configuration bit to
   its unit (the release-1.0 sign-off work).
 
-Checks not run: the layouts that the table above gives as not finished or not run again,
-the layout of the shared buffer alone, of the top level's own logic and of the whole
-block; a power report of the whole block; gate-level simulation of a laid-out netlist.
-`.ci/run` of this tree took 5,592 s (93 minutes) in a fresh clone with an empty HOME,
+Checks not run: the layout of the shared buffer alone (it is laid out inside the queue
+manager and the classifier), of the top level's own logic and of the whole block; a power report of the whole block; gate-level simulation of a laid-out netlist.
+`.ci/run` of this tree took 3,022 s (50 minutes) in a fresh clone with an empty HOME,
 pinned to two cores (`taskset -c 0,1`) while layouts ran on the machine's other six:
 above the half hour the requirements aim at, within CI's limit. The commits after it
-change documents, the layout flow's settings and the known-failure list (one test taken
-off it, which that run shows passing).
+change documents only.
