@@ -252,7 +252,7 @@ class vg_test_fc_ctrl_pause extends vg_test_fc_base;
   // Preemptable MAC on, the low class preemptable, verification against a responding far
   // end; the line monitor decodes mPackets from here on.
   task mm_enable();
-    env.mm_models_cfg(0, 1, 1, 2, 1);
+    env.mm_models_cfg(.add_frag(0), .tx_en(1), .verify_en(1), .verify_time_ms(2), .pmac_en(1));
     env.far_responder = 1;
     env.mm_start();
     env.wr(R_TXQ_PREEMPT_MAP, 32'h1);

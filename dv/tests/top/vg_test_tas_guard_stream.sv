@@ -110,7 +110,7 @@ class vg_test_tas_guard_stream extends vg_test_tas_window;
   // MAC merge as ethtool --set-mm pmac-enabled on tx-enabled on verify-enabled off
   // add-frag-size 0 sets it, class 0 preemptable
   task mm_on();
-    env.mm_models_cfg(0, 1, 0, 10, 1);
+    env.mm_models_cfg(.add_frag(0), .tx_en(1), .verify_en(0), .verify_time_ms(10), .pmac_en(1));
     env.mm_start();
     env.wr(R_TXQ_PREEMPT_MAP, 32'h1 << pre_cls);
     env.wr(R_MM_CTRL_G, 32'h3);
