@@ -532,8 +532,8 @@ gls-test` (Verilator, the netlist flattened to its cells' Liberty functions, the
 testbench without the bound checkers, flops starting random) passes `top_sp10_loopback` on
 its suite seed 201 and on seeds 3 and 77 (`GLS_SEED=`), and `top_sp10_scapy`,
 `top_sp10_random` and `top_sp10_mm_loopback` on their suite seeds (`GLS_TEST=... GLS_SEED=`);
-the register test reads the configuration from a probe of the RTL and does not run on a
-netlist. The netlist's power-on reset starts in test mode (every reset synchronizer passing
+the register test takes the configuration's name from the RTL's configuration include
+(`VG_CFG_NAME`), which the netlist build does not read, and stops at its start there. The netlist's power-on reset starts in test mode (every reset synchronizer passing
 the reset inputs, every clock gate open): a simulated flop resets on an edge of its reset
 or on a clock edge in reset, and a flop behind one of the flow's clock gates whose
 synchronized reset was low from time 0 got neither and kept its random start (the RX
@@ -788,8 +788,11 @@ Known weaknesses of what is built:
   its unit (the release-1.0 sign-off work).
 
 Checks not run: the layout of the shared buffer alone (it is laid out inside the queue
-manager and the classifier), of the top level's own logic and of the whole block; a power report of the whole block; gate-level simulation of a laid-out netlist.
+manager and the classifier), of the top level's own logic and of the whole block; a power
+report of the whole block; gate-level simulation of a laid-out netlist.
 `.ci/run` of this tree took 3,022 s (50 minutes) in a fresh clone with an empty HOME,
 pinned to two cores (`taskset -c 0,1`) while layouts ran on the machine's other six:
 above the half hour the requirements aim at, within CI's limit. The commits after it
-change documents only.
+change documents, two top-level tests' calls of the MAC merge model set-up (arguments by
+name, the same values; those tests rerun and pass) and the clock-gate equivalence script,
+which `.ci/run` does not run.
