@@ -197,10 +197,18 @@ Latency budget
 Core cycles (2.56 ns at 25G). Targets: an express frame queued while a 1518-byte
 preemptable frame is on the line starts within 40 cycles; cut-through express takes at
 most 32 cycles from the first host beat to the first 66-bit block (``scr_blk_q`` of the
-PCS transmitter, the /S/ block). The cut-through column is for the gateway configuration
-at 25G clocks (128-bit host bus at 250 MHz) with ``TXQ_CT_START`` = 1 on an idle line;
-each further start word adds the time of two host beats (3.125 cycles on average, 2 to 4
-as the host-to-core FIFO delivers them). The figures are the cycles the code takes,
+PCS transmitter, the /S/ block). The express column runs from the cycle the express
+class's queue status is high, with no gate control list running, at ``TX_IPG`` = 12; its
+merge row is the worst case of the TX MAC merge page ("Express-start budget"): an
+mPacket with no allowed cut whose first beat the merge takes as the express frame arrives,
+and p, up to 7, the pad slots of a frame under 60 octets just ahead of it. Its first four
+stages take 12 cycles only when two of these meet, never all three: the selector's 5 in
+the cycles after a pop of another class, the pop slot's 3 when the other engine takes the
+both-idle pop slot or fetches a cell's link, the read's 5 when the other engine wins the
+read turn. The cut-through column is for the gateway configuration at 25G clocks (128-bit
+host bus at 250 MHz) with ``TXQ_CT_START`` = 1 on an idle line; each further start word
+adds the time of two host beats (3.125 cycles on average, 2 to 4 as the host-to-core FIFO
+delivers them). The figures are the cycles the code takes,
 stage by stage; the top-level cut-through latency test measures the sum.
 
 ==========================================  ==============  ==============================
@@ -209,22 +217,24 @@ stage                                       express start   cut-through
 host async FIFO (write, gray sync, FWFT)    -               3..4
 second host beat of the first word          -               2
 writer output register, odd write slot      -               1..2
-open (write) to queue status                1               1
-selector (register, encode, request)        3               3
-pop slot: even cycle, the engine's turn     0..1            0..3 (both engines idle: one
+open (write) to queue status                -               1
+selector (register, encode, request)        3..5            3
+pop slot: even cycle, the engine's turn     1..3            0..3 (both engines idle: one
 while both engines are idle                                 pop cycle in 4 per engine)
-read: slot, SRAM, prefetch FIFO             5 (the other    3 (5 while the preemptable
-                                            engine reads)   engine reads)
+read: slot, SRAM, prefetch FIFO             3..5            3 (5 while the preemptable
+                                                            engine reads)
 read engine output register (256 -> 64)     1               1
-merge: end the preemptable fragment         <= 8 (64-byte   -
-(minimum fragment, then mCRC)               minimum)
+queue status to the first express beat      8..12           -
+(the four rows above together)
+merge: the preemptable mPacket on the line  <= 18 + p       -
+to a beat that may end it (addFragSize 0)
 mCRC, /T/ and gap before the express frame  3               -
 merge output slice                          1               1
 framer pipeline to /S/ with preamble        3               3
 one-step rewrite in the framer's s1 stage   0               0 (correctionField carry by
 (correctionField, originTimestamp)                          look-ahead, no added stage)
 PCS encoder and scrambler                   3               3
-sum                                         29 of 40        21..28 of 32               
+sum                                         40 + p of 40    21..28 of 32
 ==========================================  ==============  ==============================
 
 With ``TXQ_CT_START`` = 2 (the reset value) the cut-through sum is 23..32. After
@@ -1424,8 +1434,8 @@ timestamp request; the framer appends the FCS.
   XOFF/XON change while a frame is being built is folded into the next frame.
 * To the selector: ``fc_pending_o`` (level): a control frame waits or is on the line; the
   guard band counts one minimum frame (64 + 20 octets) ahead of any frame it starts while
-  it is high. The control frame counts toward the express-start budget of the latency
-  section (at most one 84-octet frame ahead of an express frame).
+  it is high. A control frame ahead of an express frame delays its start by up to 11 core
+  cycles (at most one 84-octet frame; TX MAC merge page, "Express-start budget").
 * Statistics: the framer's TX frame record marks control frames (``VG_STAT_TXF_CTRL``,
   ``VG_STAT_TXF_PAUSE``).
 * New ports of ``vg_txmm_top``: ``cfg_fc_tx_en_i``, ``cfg_fc_tx_mode_i``,

@@ -860,7 +860,8 @@ its check does not exist yet.
    * - Express start latency target (40 core cycles)
      - top_gw25_express_start
      - none
-     - run, pass (worst 27 cycles, MAC merge section)
+     - run, pass (worst 27 cycles, one preemptable frame at addFragSize 0, MAC merge
+       section); the derived worst cases are not measured
    * - Cut-through latency target (32 core cycles)
      - top_gw25_ct_latency, top_gw10_ct_latency, top_sp10_ct_latency
      - none
@@ -1523,7 +1524,10 @@ design): 217 trials reaching 101 distinct offsets over 0..195 cycles of the pree
 frame (the packet buffer commits in alternate cycles, so the express class becomes eligible
 only every other cycle; no offset is more than one cycle from one that was hit); express
 start worst 27 core cycles (at offset 165), mean 18.11, against the specification's 40
-(pass); the same worst case at ``tx_pma_data_o`` 35 core cycles. On the earlier RTL (before
+(pass); the same worst case at ``tx_pma_data_o`` 35 core cycles. One preemptable frame on
+an idle line does not produce the worst cases of the TX MAC merge page ("Express-start
+budget": an mPacket with no allowed cut, a padded frame ahead, a MAC control frame), which
+no test of the suite measures. On the earlier RTL (before
 the integration) the same test measured worst 24, mean 17.94, and 38 at
 ``tx_pma_data_o``.
 

@@ -244,8 +244,8 @@ beat). ``fc_valid_o`` is the ``busy`` register, the beat holds until ``fc_ready_
 ``fc_pending_o`` is registered: high from the cycle after a trigger (or a request) until
 the cycle after the last beat moved. Latency: a threshold crossing on
 ``sts_rx_q_cells_i`` to ``fc_valid_o`` 3 cycles (register, XOFF state, start); then the
-merge takes the frame at the next mPacket end. The control frame counts toward the express
-start budget: an express frame may wait for one 84-octet MAC control frame ahead of it.
+merge takes the frame at the next mPacket end. An express frame may wait for one 84-octet
+MAC control frame ahead of it, up to 11 cycles beyond the express-start budget ("Latency").
 
 Preemptable MAC (``vg_txmm_pmac``)
 ==================================
@@ -470,9 +470,18 @@ Core cycles, by the pipeline's construction:
   the express sof in t + 1, /S/ on ``xgmii_txd_o`` in t + 7 (merge 1, framer: mCRC spill
   with /T/ and gap 3, preamble to /S/ 3) and at ``scr_blk_q`` of the PCS transmitter in
   t + 10.
-* Wait for an allowed beat: at most 8 beats when the remainder rule holds the frame to its
-  end (fewer than 68 octets left), and, for the minimum fragment, up to
-  8 x (1 + ``cfg_add_frag_i``) beats from the start of the fragment.
+* Wait for an allowed beat: at most 9 beats, the arrival beat included, when the remainder
+  rule holds the frame to its end (fewer than 60 octets after the arrival beat); up to
+  8 x (1 + ``cfg_add_frag_i``) beats from the start of the fragment for the minimum
+  fragment; and up to 8 x (1 + ``cfg_add_frag_i``) + 8 beats, the whole mPacket, when it
+  has no allowed cut.
+* The framer takes no beat in its pad, gap and preamble slots. The output slice holds two
+  beats, so the merge takes an mPacket's first beats while the framer still sends the
+  slots before it: the pad slots of a whole frame under 60 octets just ahead (8 - k for a
+  frame of k beats, at most 7), then at ``TX_IPG`` = 12 at most 3 gap and preamble slots
+  (the start slot is at most 3 slots after the previous frame's last slot: TX framer page,
+  "Deficit idle count"). An mPacket of B beats whose first beat is taken in cycle t has
+  its last beat taken by t + B + 2 + p, with p those pad slots.
 * Class pause: ``fc_pause_i`` high from cycle t holds first beats of its class from cycle
   t + 64; ``fc_pause_i`` low in cycle t lets a waiting first beat go in t + 1. While any
   class is held a first beat that arrives at an idle input is taken one cycle later than
@@ -485,25 +494,58 @@ Core cycles, by the pipeline's construction:
 
 Express-start budget of the specification (40 core cycles from the cycle an express frame
 becomes eligible at the selector to its /S/ block at ``scr_blk_q``, with a 1518-byte
-preemptable frame on the line, 25G clocks):
+preemptable frame on the line, 25G clocks, ``TX_IPG`` = 12, no gate control list running).
+The express frame reaches the merge input in cycle t. An mPacket whose first beat is taken
+in t or before goes on to a beat that may end it (the arrival beat itself may), and the
+express frame is taken in the cycle after that beat. The worst case is an mPacket whose
+first beat is taken in t:
 
 =====================================================  ==================================
 stage                                                  cycles
 =====================================================  ==================================
-queue status, selector, read engine to ``tx_e_valid``  9 (architecture latency budget)
-wait for an allowed fragment end (addFragSize 0)       at most 8 (remainder rule); the
-                                                       minimum fragment of 8 beats has
-                                                       passed by the time a stored
-                                                       express frame reaches the merge
-cut beat to /S/ at ``scr_blk_q``                       10
-sum                                                    at most 27 of 40
+queue status, selector, read engine to ``tx_e_valid``  at most 12 (architecture latency
+                                                       budget)
+t to the beat that ends the mPacket, B beats from t    at most B + 2 + p ("Latency"; p
+                                                       the pad slots of a frame under 60
+                                                       octets just ahead, else 0)
+that beat to the express /S/ block at ``scr_blk_q``    at most 10 (express sof 1 cycle
+                                                       later, /S/ block 9 after that)
+sum                                                    at most B + 24 + p
 =====================================================  ==================================
 
-With addFragSize 1 to 3 the minimum fragment (16, 24, 32 beats) can exceed the budget when
-the express frame arrives just after a fragment started; the 40-cycle target holds for
-addFragSize 0 (the 64-octet minimum fragment of the specification). The figure is to be
-measured at the top level by the express-start sweep test of the verification plan; it is
-not measured by a test of the suite yet.
+B by the mPacket on the line when the express frame arrives:
+
+* a START of the 1518-byte frame, or a CONT that may be cut: its minimum fragment,
+  B = 8 x (1 + addFragSize);
+* an mPacket with no allowed cut, which ends its frame: at most 8 x (1 + addFragSize) + 8
+  beats. It is a CONT whose rest after its minimum fragment is under 60 octets (under 64
+  with the FCS), or a whole preemptable frame queued behind the 1518-byte one that is
+  shorter than 64 x (2 + addFragSize) octets with its FCS;
+* near the frame's end (remainder rule) no slot without a beat comes between the frame's
+  beats, since the pad, gap and preamble slots come only before an mPacket's first beat:
+  at most 9 beats from the arrival beat, and the sum is at most 12 + 8 + 10 = 30 cycles.
+
+===========  ===========  =======================  =========================  ==========
+addFragSize  frame's end  START, or CONT that may  mPacket with no allowed    40-cycle
+                          be cut (p = 0 / 7)       cut (p = 0 / 7)            target
+===========  ===========  =======================  =========================  ==========
+0            30           32 / 39                  40 / 47                    p = 0
+1            30           40 / 47                  48 / 55                    no
+2            30           48 / 55                  56 / 63                    no
+3            30           56 / 63                  64 / 71                    no
+===========  ===========  =======================  =========================  ==========
+
+A MAC control frame that waits goes before the express frame (grant order) and adds up to
+11 cycles: its 8 beats and up to 3 gap and preamble slots before them. A running gate
+control list adds to the first stage (the guard band's second status sample and its pause
+after each pop). The 40-cycle target is therefore assured only for addFragSize 0 (the
+64-octet minimum fragment of the specification), and there only while no frame that the
+framer pads (under 57 octets: p > 0) is just ahead of an mPacket with no allowed cut, no
+MAC control frame waits and no gate control list runs; the other cases can exceed it
+(README, "Known issues"). The figures are derived from the stages; ``make
+test-top_gw25_express_start`` measures a single preemptable frame on an idle line at
+addFragSize 0 (README, "Measured results"), and no test of the suite measures the other
+cases.
 
 Timing
 ======
