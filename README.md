@@ -314,10 +314,11 @@ Express start (target 40 core cycles): an express frame queued while a 1518-byte
 preemptable frame is on the line, swept over the preemptable frame at 25G clocks, from the
 cycle its class becomes eligible at the selector to its /S/ 66-bit block at the PCS
 scrambler output: worst 27, mean 18.20 core cycles; worst 35 at `tx_pma_data_o`
-(`make test-top_gw25_express_start`, addFragSize 0). The worst case that the stages
-allow is 40, behind an mPacket with no allowed cut that begins as the express frame reaches
-the merge, which this sweep does not produce; the cases beyond 40 are listed under Known
-issues.
+(`make test-top_gw25_express_start`, addFragSize 0). With no padded frame or MAC control
+frame ahead and no gate control list running, the stages allow up to 40, behind an mPacket
+with no allowed cut that begins as the express frame reaches the merge, which this sweep
+does not produce (TX MAC merge page, "Express-start budget"); the cases beyond 40 are
+listed under Known issues.
 
 Cut-through (target 32 core cycles at 25G): from the first host beat at `s_axis_tx_*` to
 the frame's /S/ 66-bit block at the PCS scrambler output, over every host-clock phase the
@@ -581,16 +582,14 @@ Misses against the specification's targets and the release sign-off:
 
 - Express start (target 40 core cycles, gateway at 25G): derived from the stages on the
   TX MAC merge page ("Express-start budget", `TX_IPG` 12), at most 40 at addFragSize 0 and
-  48, 56 and 64 at 1 to 3, for an express frame that reaches the merge as an mPacket with
-  no allowed cut begins (a continuation whose rest after its minimum fragment is under 60
-  octets, or a whole preemptable frame under 64 x (2 + addFragSize) octets with its FCS
-  behind the 1518-byte one): it waits for all of it. Beyond that, up to 7 cycles when a
-  frame under 57 octets, padded by the framer, is just ahead of that mPacket (the merge
-  takes the mPacket's first beats into its output slice while the framer still sends the
-  pad slots), up to 11 when a MAC control frame waits, and more while a gate control list
-  runs. So the target is assured only at addFragSize 0 without those; not measured by a
-  test of the suite (`top_gw25_express_start` sends one preemptable frame on an idle line
-  at addFragSize 0: worst 27).
+  48, 56 and 64 at 1 to 3, for an express frame that waits for a whole mPacket with no
+  allowed cut. Beyond that, up to 7 cycles when a frame under 57 octets, padded by the
+  framer, is just ahead of that mPacket (the merge takes the mPacket's first beats into its
+  output slice while the framer still sends the pad slots), up to 11 when a MAC control
+  frame waits, and more while a gate control list runs. So the target is assured only at
+  addFragSize 0 without those; not measured by a test of the suite
+  (`top_gw25_express_start` sends one preemptable frame on an idle line at addFragSize 0:
+  worst 27).
 - Layout sign-off of the sensor-port (Measured results): all thirteen units of the layout
   table pass on this tree's RTL, each laid out alone with its unit SDC. The top level's own
   logic (1,569 cells: power control, the quiesce sequencer, the reset and clock gating of
